@@ -1,0 +1,46 @@
+# Albaldah-TSN build and check targets
+SHELL := /bin/bash
+export TMPDIR := /tmp
+
+TOP       := abt_top
+TOP_F     := rtl/abt_top.f
+SIM_F     := rtl/abt_top_sim.f
+BUILD     := build
+
+.PHONY: all ci lint test test-long elab formal model synth mutants clean
+
+all: ci
+
+# What CI runs
+ci: lint test elab
+
+lint:
+	@mkdir -p $(BUILD)/lint
+	verilator --lint-only -Wall -Wno-MULTITOP -f rtl/abt_top_lint.f --top-module $(TOP)
+	slang --quiet -f rtl/abt_top_lint.f --top $(TOP)
+
+test:
+	python3 dv/run_tests.py --list $(sort $(filter-out dv/top/long/%,$(wildcard dv/unit/*/tests.list dv/top/tests.list)))
+
+# Full-length runs of the use cases, outside CI
+test-long:
+	python3 dv/run_tests.py --list dv/top/long/tests.list --timeout 14400
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+formal:
+	bash dv/formal/run.sh
+
+model:
+	bash dv/model/run.sh
+
+synth:
+	bash syn/run_synth.sh
+
+mutants:
+	python3 dv/mutants/run_mutants.py
+
+clean:
+	rm -rf $(BUILD)

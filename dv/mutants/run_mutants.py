@@ -1,0 +1,89 @@
+#!/usr/bin/env python3
+"""Run the mutants of the landed units, each on a copy of the tree, against its test."""
+import argparse
+import concurrent.futures
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+MUTANTS = ROOT / "dv" / "mutants"
+WORK = ROOT / "build" / "mutants"
+
+
+def read_tsv(path):
+    lines = [l for l in path.read_text().splitlines() if l.strip() and not l.startswith("#")]
+    header = lines[0].split("\t")
+    return [dict(zip(header, l.split("\t"))) for l in lines[1:]]
+
+
+def tests_list(unit):
+    path = ROOT / "dv" / "unit" / unit / "tests.list"
+    return path.relative_to(ROOT).as_posix()
+
+
+def run(row):
+    copy = WORK / row["id"]
+    if copy.exists():
+        shutil.rmtree(copy)
+    files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], cwd=ROOT,
+                           capture_output=True, text=True, check=True).stdout.split()
+    for name in files:
+        target = copy / name
+        target.parent.mkdir(parents=True, exist_ok=True)
+        if (ROOT / name).is_file():
+            shutil.copy2(ROOT / name, target)
+
+    source = copy / row["file"]
+    lines = source.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row, "line gone"
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    source.write_text("".join(lines))
+
+    result = subprocess.run(
+        [sys.executable, "dv/run_tests.py", "--list", tests_list(row["unit"]), "--only", row["test"]],
+        cwd=copy, capture_output=True, text=True)
+    (WORK / f"{row['id']}.log").write_text(result.stdout + result.stderr)
+    if "BUILD FAILED" in result.stdout:
+        return row, "does not build"
+    if "no test matched" in result.stdout + result.stderr:
+        return row, "test missing"
+    return row, "killed" if result.returncode != 0 else "survived"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--all", action="store_true", help="run every row, landed or not")
+    parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+
+    rows = read_tsv(MUTANTS / "table.tsv")
+    landed = set((MUTANTS / "landed.txt").read_text().split())
+    waived = {r["id"]: r["reason"] for r in read_tsv(MUTANTS / "waivers.tsv")}
+    if len(waived) > 2:
+        sys.exit("at most two mutants may be waived")
+    rows = [r for r in rows if args.all or r["unit"] in landed]
+    if not rows:
+        sys.exit("no mutant to run")
+
+    WORK.mkdir(parents=True, exist_ok=True)
+    bad = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome in pool.map(run, rows):
+            note = ""
+            if outcome == "survived" and row["id"] in waived:
+                note = f" (waived: {waived[row['id']]})"
+            elif outcome != "killed":
+                bad += 1
+            print(f"{row['id']} {row['unit']:6} {outcome}{note}  {row['file']}:{row['line']}  "
+                  f"'{row['old']}' -> '{row['new']}'")
+    print(f"{len(rows) - bad} passed, {bad} failed")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

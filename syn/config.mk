@@ -1,0 +1,31 @@
+# OpenROAD flow configuration of the full-size block on ASAP7
+export PLATFORM            = asap7
+export DESIGN_NAME         = abt_top
+export DESIGN_NICKNAME     = abt_top
+
+SYN_DIR                   := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+REPO_DIR                  := $(abspath $(SYN_DIR)/..)
+
+export VERILOG_FILES       = $(addprefix $(REPO_DIR)/,$(shell grep -v '^\s*\(#\|$$\)' $(REPO_DIR)/rtl/abt_top.f))
+export SDC_FILE            = $(SYN_DIR)/constraints.sdc
+
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export ADDER_MAP_FILE      =
+export SYNTH_HIERARCHICAL  = 0
+
+# Macros
+MACROS                     = fakeram7_256x256 fakeram7_2048x39 fakeram7_256x32
+export ADDITIONAL_LEFS     = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS     = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY     = fake.*
+
+# Corners
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export MACRO_PLACE_HALO    = 2 2
+export CORE_UTILIZATION    = 40
+export PLACE_DENSITY       = 0.5
