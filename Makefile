@@ -16,7 +16,7 @@ ci: lint test elab
 
 lint:
 	@mkdir -p $(BUILD)/lint
-	verilator --lint-only -Wall -Wno-MULTITOP -f rtl/abt_top_lint.f --top-module $(TOP)
+	verilator --lint-only -Wall -f rtl/abt_top_lint.f --top-module $(TOP)
 	slang --quiet -f rtl/abt_top_lint.f --top $(TOP)
 
 test:

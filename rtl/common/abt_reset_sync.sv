@@ -7,7 +7,11 @@ module abt_reset_sync #(
   output logic rst_sync_n
 );
 
+  // The last stage is the block's asynchronous reset, which Verilator sees as
+  // a net flopped both ways. That is the purpose of a reset synchronizer.
+  /* verilator lint_off SYNCASYNCNET */
   logic [Stages-1:0] sync_q;
+  /* verilator lint_on SYNCASYNCNET */
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
