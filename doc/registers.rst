@@ -361,7 +361,9 @@ Hold, sequence and egress
      - RW
      - 1,024
      - Largest jump ahead of the highest sequence number that a frame may
-       make and still be accepted, 1 to 32,768.
+       make and still be accepted, 1 to 16,384. The limit keeps twice the
+       forward limit plus the frames in flight below 2^16, so that an old
+       frame of a restarted sender can never look ahead of the window.
    * - 0x214
      - SEQ_RESYNC_RUN
      - 7:0

@@ -78,7 +78,7 @@
 #define ABT_SEQ_TIMEOUT_RESET       16u
 #define ABT_HOLD_RANGE_MAX          523776u /* MAX_HOLD + LATE_TOLERANCE, ns */
 #define ABT_SLOT_LIMIT_MAX          8u
-#define ABT_SEQ_FORWARD_LIMIT_MAX   32768u
+#define ABT_SEQ_FORWARD_LIMIT_MAX   16384u
 
 /* Parse */
 #define ABT_E2R_MAX_LEN             0x240u

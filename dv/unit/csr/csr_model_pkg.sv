@@ -472,7 +472,7 @@ package csr_model_pkg;
         MAX_HOLD: return 64'(data) + 64'(late_tolerance) <= 64'd523776;
         LATE_TOLERANCE: return 64'(max_hold) + 64'(data) <= 64'd523776;
         SLOT_LIMIT: return data[3:0] <= 8;
-        SEQ_FORWARD_LIMIT: return data[15:0] >= 1 && data[15:0] <= 32768;
+        SEQ_FORWARD_LIMIT: return data[15:0] >= 1 && data[15:0] <= 16384;
         SEQ_RESYNC_RUN: return data[7:0] >= 1;
         E2R_MAX_LEN, R2E_MAX_LEN: return data[13:0] >= 60 && data[13:0] <= 9212;
         QBV_LIST_LENGTH: return data[6:0] >= 1 && data[6:0] <= 64;
