@@ -666,7 +666,9 @@ TCLASS. Each table has its own block of registers, the Ethernet one at
      - 15:0
      - RW
      - 0
-     - DA bits 47:32.
+     - DA bits 47:32. The first address byte on the wire is bit 15:8 here,
+       so 00:11:22:33:44:55 is written as DA_HI 0x0011 and DA_LO
+       0x22334455.
    * - +0x0C
      - TABLE_ATTR
      - 11:0 VID
@@ -714,7 +716,9 @@ TCLASS. Each table has its own block of registers, the Ethernet one at
      - as TABLE_ATTR
      - RO
      - 0
-     - Attributes, from the snapshot.
+     - Attributes, from the snapshot. Each table keeps only the fields its
+       side uses, so the Ethernet table reads HOLD back as 0 and the radio
+       table reads DA, VLAN and VID back as 0.
 
 The table index and entry outputs change only on APB writes, and the write
 strobe is high for one cycle with both already stable, so the parse unit
