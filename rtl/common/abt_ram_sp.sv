@@ -4,16 +4,16 @@
 // arrays and 256x32 for the rest. A read and a write of the same address in
 // one cycle returns the old contents.
 module abt_ram_sp #(
-  parameter int unsigned Depth = 256,
-  parameter int unsigned Width = 32,
-  localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Depth = 256,
+    parameter  int unsigned Width = 32,
+    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
 ) (
-  input  logic             clk,
-  input  logic             en,
-  input  logic             we,
-  input  logic [AddrW-1:0] addr,
-  input  logic [Width-1:0] wdata,
-  output logic [Width-1:0] rdata
+    input  logic             clk,
+    input  logic             en,
+    input  logic             we,
+    input  logic [AddrW-1:0] addr,
+    input  logic [Width-1:0] wdata,
+    output logic [Width-1:0] rdata
 );
 
   localparam int unsigned Bits = Depth * Width;
@@ -32,7 +32,7 @@ module abt_ram_sp #(
 
   if (UseFlops) begin : g_flops
 
-    logic [Width-1:0] mem_q [Depth];
+    logic [Width-1:0] mem_q[Depth];
 
     always_ff @(posedge clk) begin
       if (en) begin
@@ -45,20 +45,21 @@ module abt_ram_sp #(
 
   end else begin : g_macros
 
-    logic [BankW-1:0]      bank;
+    logic [     BankW-1:0] bank;
     logic [MacroAddrW-1:0] macro_addr;
-    logic [BankW-1:0]      bank_q;
-    logic [PadW-1:0]       wdata_pad;
-    logic [PadW-1:0]       bank_rdata [Banks];
+    logic [     BankW-1:0] bank_q;
+    logic [      PadW-1:0] wdata_pad;
+    logic [      PadW-1:0] bank_rdata [Banks];
 
-    if (Banks > 1) begin : g_bank_sel
-      assign bank = addr[AddrW-1:MacroAddrW];
+    // An array shallower than one macro uses its low rows
+    if (AddrW > MacroAddrW) begin : g_bank_sel
+      assign bank       = addr[AddrW-1:MacroAddrW];
+      assign macro_addr = addr[MacroAddrW-1:0];
     end else begin : g_one_bank
-      assign bank = '0;
+      assign bank       = '0;
+      assign macro_addr = MacroAddrW'(addr);
     end
-
-    assign macro_addr = addr[MacroAddrW-1:0];
-    assign wdata_pad  = PadW'(wdata);
+    assign wdata_pad = PadW'(wdata);
 
     // Bank of the read in flight
     always_ff @(posedge clk) begin
@@ -75,30 +76,30 @@ module abt_ram_sp #(
       for (genvar c = 0; c < Columns; c++) begin : g_col
         if (UseWide) begin : g_256x256
           fakeram7_256x256 u_macro (
-            .clk    (clk),
-            .ce_in  (bank_en),
-            .we_in  (we),
-            .addr_in(macro_addr),
-            .wd_in  (wdata_pad[c*MacroWidth+:MacroWidth]),
-            .rd_out (bank_rdata[b][c*MacroWidth+:MacroWidth])
+              .clk    (clk),
+              .ce_in  (bank_en),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_pad[c*MacroWidth+:MacroWidth]),
+              .rd_out (bank_rdata[b][c*MacroWidth+:MacroWidth])
           );
         end else if (UseDeep) begin : g_2048x39
           fakeram7_2048x39 u_macro (
-            .clk    (clk),
-            .ce_in  (bank_en),
-            .we_in  (we),
-            .addr_in(macro_addr),
-            .wd_in  (wdata_pad[c*MacroWidth+:MacroWidth]),
-            .rd_out (bank_rdata[b][c*MacroWidth+:MacroWidth])
+              .clk    (clk),
+              .ce_in  (bank_en),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_pad[c*MacroWidth+:MacroWidth]),
+              .rd_out (bank_rdata[b][c*MacroWidth+:MacroWidth])
           );
         end else begin : g_256x32
           fakeram7_256x32 u_macro (
-            .clk    (clk),
-            .ce_in  (bank_en),
-            .we_in  (we),
-            .addr_in(macro_addr),
-            .wd_in  (wdata_pad[c*MacroWidth+:MacroWidth]),
-            .rd_out (bank_rdata[b][c*MacroWidth+:MacroWidth])
+              .clk    (clk),
+              .ce_in  (bank_en),
+              .we_in  (we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata_pad[c*MacroWidth+:MacroWidth]),
+              .rd_out (bank_rdata[b][c*MacroWidth+:MacroWidth])
           );
         end
       end
