@@ -1,0 +1,402 @@
+abt_egate
+=========
+
+abt_egate is the last unit of the radio-to-Ethernet path. Frames from seq
+arrive as ordinary entries and frames from hold arrive as time-gated
+entries that may not start before their schedule time S. Egate keeps them
+in eight traffic-class queues, picks the next frame by strict priority
+under an IEEE 802.1Qbv gate control list, reads it from bufm into a small
+staging buffer and sends it on ``m_eth``. On the way out it rewrites the
+correctionField of every gPTP Sync message in one step.
+
+The unit never drops a frame for lack of room. Its queues are linked lists
+in its own RAM indexed by head cell, so they hold every frame bufm holds.
+The only drop is a frame that can never fit the open window of its class
+(``DropGateWindow``).
+
+Structure
+---------
+
+::
+
+   seq_egate_*  --+--> queue -----> select ---------> bufm request -----> bufm
+   hold_egate_* --+    8 lists      strict priority   (discard for drops)   |
+                       next RAM     gate, guard band,                       |
+                       entry RAM    lead time           frame record        |
+                       heads in       ^                     |               v
+                       flops          |                     v          rdesc, beats
+                                      |                  staging and transmit --> m_eth_*
+                  gcl: cycle engine --+                  beat FIFO, due compare,
+                       run table, remainder              correctionField patch
+
+=========================  ============================================================
+file                       contents
+=========================  ============================================================
+abt_egate.sv               unit top, start-up gating of the inputs
+abt_egate_pkg.sv           queue entry and frame record types
+abt_egate_queue.sv         class queues (next RAM, entry RAM, heads and tails)
+abt_egate_select.sv        eligibility pipeline, strict priority, bufm request, drops
+abt_egate_gcl.sv           gate list banks, cycle engine, change requests, realignment
+abt_egate_runs.sv          run table and longest window per class
+abt_egate_remainder.sv     sequential 64-by-32-bit remainder
+abt_egate_tx.sv            staging, release, correction, closing beat
+=========================  ============================================================
+
+Ports
+-----
+
+=============================  =====  ====================================================
+port                           dir    meaning
+=============================  =====  ====================================================
+``init_done``                  out    gate list RAMs cleared (128 clocks after reset)
+``csr_egate_latency``          in     EGRESS_LATENCY, 16.16 ns (units of 2\ :sup:`-16` ns)
+``csr_qbv_ctl``                in     enable, entry write, change request (``abt_qbv_ctl_t``)
+``csr_qbv_read_bank/index``    in     entry to read back
+``egate_csr_qbv_entry``        out    entry read back
+``egate_csr_qbv_status``       out    oper bank, change pending, oper valid
+``egate_csr_qbv_switched``     out    one-clock pulse when a new list comes into force
+``tbase_local_time``           in     local time, runs the gate list and the correction
+``tbase_sched_time``           in     schedule time, compared with S
+``tbase_step``                 in     step event, starts a realignment
+``seq_egate_*``                in     ordinary frames, valid/ready with ``abt_desc_t``
+``hold_egate_*``               in     time-gated frames, with ``hold_egate_sched`` = S
+``egate_bufm_req_*``           out    read or discard request by head cell
+``bufm_egate_rdesc_*``         in     full descriptor of a requested frame
+``bufm_egate_beat_*``          in     the frame's beats
+``m_eth_*``                    out    Ethernet egress, ``tuser[0]`` = abort
+``egate_csr_sent``             out    one pulse per frame, at its last beat
+``egate_csr_drop_*``           out    one pulse per frame dropped (``DropGateWindow``)
+=============================  =====  ====================================================
+
+Of an incoming descriptor egate uses only head, length, class and the
+Sync and VLAN flags. Stream, sequence number and ingress time are taken
+from ``bufm_egate_rdesc`` when the frame is read.
+
+Class queues
+------------
+
+Each class has a head, a tail and an empty flag in flops. The next
+pointers sit in a ``NumCells`` x 11 RAM and the per-frame entry in a
+``NumCells`` x 67 RAM, both indexed by head cell. An entry holds what
+selection needs and nothing else:
+
+=============  ======  ======================================================
+field          bits    meaning
+=============  ======  ======================================================
+need           16      ns on the wire plus the start allowance (see below)
+gated          1       entry came from hold
+sched_ns       32      low word of S in ns
+sched_fr       16      fraction of S
+sync, vlan     2       Sync message, one 802.1Q tag
+=============  ======  ======================================================
+
+The head entry of every class is copied into flops, so selection sees all
+eight heads at once. An enqueue into an empty class loads the head flops
+directly. Otherwise it writes the entry and links the old tail in one
+clock. A dequeue reads the next pointer, then the new head's entry, and the
+class has a valid head again three clocks later.
+
+Inputs go through one register. When both are valid hold is taken first.
+The register waits while a dequeue uses a RAM (two clocks), so an input
+sees ``ready`` low for at most a few clocks at a time. Both ``ready``
+outputs stay low until ``init_done``.
+
+Selection
+---------
+
+A frame is committed when egate requests it from bufm, because bufm
+delivers frames in request order. Selection therefore commits at most one
+frame ahead of the one on the wire. It takes a new frame when no frame is
+outstanding, or when one frame is outstanding, has started on ``m_eth`` and
+has at most 12 beats left. A head is eligible when all of these hold:
+
+* its gate is open,
+* it passes the guard band,
+* if time-gated, S lies at most 160 ns (``LeadNs``) ahead of schedule time.
+
+The highest eligible class wins. Each head runs through a three-stage
+pipeline (time to close, total need, verdict) and becomes eligible four
+clocks after it arrives at the head of its queue. Once a time-gated head
+has been within the lead time it stays so, which keeps the 32-bit compare
+of S wrap-safe for a frame that waits long behind a closed gate.
+
+A time-gated frame committed before S holds the port until S, so the port
+is never idle for a scheduled frame for longer than the lead time plus
+the fetch.
+
+Guard band
+----------
+
+A frame may start only if it leaves the wire before its gate next closes,
+counting every following entry in which the gate stays open, in this cycle
+and the next. Its time on the wire is (len + 24) x 0.8 ns for len bytes
+without FCS (preamble, FCS and inter-frame gap make the 24). We add a
+start allowance of 128 ns (``GuardAllowanceNs``) for the time from the
+request to the first beat. The need is computed at enqueue as
+
+   need = ceil(0.8 x (len + 24)) + 128 ns
+
+with the division by 5 done as a multiplication by 52429 / 2\ :sup:`18`,
+which is exact for every frame length the block accepts. A head passes when
+
+   need + max(0, S - schedule time) <= close - local time
+
+where the S term applies to time-gated heads only. The allowance covers a
+MAC that takes a beat at least every 2.3 clocks (10 Gb/s). A slower MAC
+can push a frame past the close by the extra time it takes for the last
+beats of the frame before.
+
+The close instant of each class comes from a run table. For every entry
+of the list and every class the table gives how long the gate stays open
+from the entry's start, through the following entries and the next cycle.
+The cycle engine reads a row with the entry itself, so gates and close
+instants change together and no search follows an entry change.
+
+Gate-window drop
+----------------
+
+A frame longer than the longest open window of its class can never pass
+the guard band and would block its queue for ever. A head is dropped when
+
+   need + 32 ns > longest open run of its class
+
+in the running list. The 32 ns (``DropSlackNs``) covers the clocks between
+a gate opening and the first verdict, so any head that is kept does pass at
+the start of its longest window. The head is requested from bufm with
+``discard`` set, and ``egate_csr_drop_valid`` pulses the clock after the
+request is taken. A class whose gate never closes has no limit. The
+longest runs are computed with the run table and replaced at every switch,
+so every head is checked against every new list. With the list disabled,
+or before any list is in force, nothing is dropped.
+
+For example, with class 2 open for 5 us per cycle the longest kept frame
+is 6,026 bytes (4,840 + 128 + 32 = 5,000 ns). A 9,212-byte frame needs
+7,390 + 128 ns and is dropped.
+
+Gate control list
+-----------------
+
+The list has 64 entries of ``gates[7:0]`` and ``interval`` (ns) in two
+banks. ``csr_qbv_ctl.entry_write`` writes ``entry`` at ``entry_index`` of
+the admin bank, which is always the bank that is not in force. Writes
+before ``init_done`` are lost. ``egate_csr_qbv_entry`` shows the entry at
+``csr_qbv_read_bank`` and ``csr_qbv_read_index`` two clocks after they
+change, three if an entry write falls in between.
+
+The list runs on local time, in whole nanoseconds. Cycle starts are
+base + n x cycle_time. In a cycle, entry i starts where entry i-1 ended and
+ends at the sum of the intervals so far. The last entry of the list, and
+the first entry whose end reaches cycle_time, end at cycle_time. Entries
+after that one are not used. With ``enable`` low every gate is open and no
+class has a close. Until the first switch every gate is open.
+
+For example, take a 10 us cycle with these entries:
+
+=====  ======  ========  ====================  ====================
+entry  gates   interval  open classes          end in the cycle
+=====  ======  ========  ====================  ====================
+0      0x81    3,000     0, 7                  3,000
+1      0x06    2,000     1, 2                  5,000
+2      0x78    2,500     3, 4, 5, 6            7,500
+3      0xFF    2,500     all                   10,000
+=====  ======  ========  ====================  ====================
+
+Class 0 is open from 7,500 ns to 3,000 ns of the next cycle, a run of
+5,500 ns. Class 1 has two runs, 2,000 ns and 2,500 ns. A 1,500-byte class 1
+frame needs 1,220 + 128 = 1,348 ns. At 3,500 ns into the cycle it has
+1,500 ns left and starts. At 3,700 ns it has 1,300 ns left and waits for
+entry 3.
+
+Change requests
+---------------
+
+``change_request`` latches ``base_time``, ``cycle_time`` and
+``list_length``, sets ``change_pending`` and starts two computations, the
+switch instant and the run table of the admin bank. The switch instant is
+the first cycle start of the new list at or after both the base time and
+T + 4,096 ns, where T is local time in the clock the computation starts.
+That is the clock after the request, or after a step the clock the
+remainder engine is free again:
+
+* base >= T + 4,096: the switch is at base.
+* otherwise: the switch is at T' + (cycle_time - r), or at T' if r = 0,
+  where T' = T + 4,096 and r = (T' - base) mod cycle_time.
+
+The remainder comes from a restoring shift-and-subtract over the 64-bit
+difference, one bit per clock, with one 32-bit subtract per step. The
+instant is known 75 clocks after the request. The run table takes about
+4 clocks per entry in each of three passes (768 clocks for 64 entries,
+2.1 us), which the 4,096 ns margin covers.
+
+When local time reaches the instant and the run table is ready, the banks
+swap, ``egate_csr_qbv_switched`` pulses, ``change_pending`` falls and the
+new list starts at entry 0. Gates follow local time by three clocks.
+
+For example, a request with base 0 and a 1 ms cycle made when local time
+is 1,700,000,000,867,968,428 ns gives T' = ...867,972,524 ns and a switch at
+1,700,000,000,868,000,000 ns. In the testbench the switch pulse follows the
+instant by 5 to 8 ns.
+
+Steps and realignment
+---------------------
+
+A step moves local time, so the running cycle must be found again. In the
+clock after ``tbase_step.valid`` the engine stops, holds the gates and
+starts the remainder of d = (local time - current cycle start) by the cycle
+time. For d >= 0 the offset into the cycle is d mod cycle_time, for d < 0
+it is cycle_time - (-d mod cycle_time), or 0. The cycle start is local time
+minus that offset. The engine then restarts at entry 0 and passes the
+entries that have already ended at 4 clocks each.
+
+Realignment latency is about 79 + 4 x (k + 1) clocks for a step into
+entry k. The testbench measured 85 to 97 clocks for single steps of
++-100 us. Until it is done, only classes whose gate never closes may
+start a frame.
+
+Release
+-------
+
+A time-gated frame is committed up to 160 ns before S, so its first cell
+is in the staging FIFO (24 beats) well before S. The first beat of a frame
+is offered when the frame's record is ready, at least 8 of its beats (or
+all of them) are staged and, for a time-gated frame, schedule time has
+reached S. The last test is a registered 32-bit compare of the low word of
+schedule time with S, with the fraction breaking a tie. No other condition
+waits for it, so the first beat follows in the next clock::
+
+   clock            k-1       k         k+1       k+2
+   sched_time       < S       >= S
+   due_q                                1
+   m_eth_tvalid     0         0         1
+   m_eth_tready     1         1         1
+   first beat                           taken
+
+The release delay is 1 clock on an idle port with an open gate. The
+testbench measured 1 clock for all 400 held frames of its release test.
+Behind another frame the first beat follows the last beat of that frame by
+2 clocks, provided its last 12 beats take longer than the fetch (21 clocks
+with 8 clocks of bufm latency). At 10 Gb/s they take about 27.
+
+A frame never has a gap. Its first beat leaves only with 8 beats staged,
+and bufm then delivers faster than the port takes them.
+
+Because only one frame is committed ahead, short frames are limited by the
+fetch. With 8 clocks of bufm latency and the MAC always ready the testbench
+measured 20.96 clocks per 60-byte frame, where 10 Gb/s needs one every
+24.2 clocks (84 bytes on the wire).
+
+Correction
+----------
+
+The correctionField of a Sync (``flags.sync``) is at bytes 22 to 29 of an
+untagged frame and 26 to 33 of a tagged one, big-endian, signed, in units of
+2\ :sup:`-16` ns. The 80-bit time values count the same units, so the new
+field is, modulo 2\ :sup:`64`,
+
+   new = correctionField + egress - ingress
+
+   egress = local time at the handshake of the first beat + EGRESS_LATENCY
+
+with ingress from ``bufm_egate_rdesc.ingress``. Only the low 64 bits of
+the times take part.
+
+While the frame is staged, egate captures the field from the incoming
+beats and computes pre = correctionField + EGRESS_LATENCY - ingress in
+32-bit halves over three clocks. The latency register is sampled then.
+Every clock it adds the low 32 bits of local time to pre. At the first
+beat handshake it keeps that sum, its carry and the high 32 bits of local
+time, and one clock later it adds the high half::
+
+   clock     h (beat 0 taken)            h+1 (beat 1)                  h+2 (beat 2)
+   low       pre[31:0] + t[31:0] kept
+   high                                  pre[63:32] + t[63:32] + carry
+   field                                                               bytes 22, 23 leave
+
+The first field bytes are in beat 2, which leaves at h+2 at the earliest,
+so the value is exact whatever the increment does between staging and the
+handshake.
+
+For example, with a field of 1.5 ns (0x18000), an ingress time of
+1,000 ns, a handshake at local time 1,500.25 ns and a latency of 16 ns
+(0x100000), the residence time is 516.25 ns and the new field is 517.75 ns
+(0x205C000).
+
+Start-up
+--------
+
+After ``init_done`` and before any frame, egate sends one closing beat:
+``tlast`` = 1, ``tuser[0]`` = 1 (abort), ``tkeep`` = 8'h01, data zero. A
+reset may have cut a frame on ``m_eth``, and the MAC would otherwise join
+its first half to the next frame. The abort flag makes the MAC discard
+whatever frame is open. ``egate_csr_sent`` does not pulse for this beat.
+
+Where requests meet
+-------------------
+
+=====================================================  ============================================================
+case                                                   outcome
+=====================================================  ============================================================
+change request while another is pending                the new request replaces it, the old list never comes into force
+entry write while a change is pending                  the run table is recomputed, the switch waits for it
+entry write while no change is pending                 the admin bank changes, the running list does not
+change request in the clock of a switch                the switch waits, the new request is computed
+step while a change is pending                         the switch instant is computed again, after the realignment, from local time then
+step while a realignment runs                          the realignment starts again (measured 138 to 151 clocks)
+step and change request together                       realignment first, then the switch instant
+switch while a realignment runs                        the realignment is abandoned, the new list starts at entry 0
+``enable`` toggled                                     takes effect in the next clock, the list keeps running
+read-back of the address being written                 the old value, then the new one a clock later
+seq and hold valid together                            hold first
+enqueue during a dequeue                               the enqueue waits one or two clocks
+drop candidate and send candidate together             the drop goes first
+entry shorter than 4 clocks                            lengthened, the next entry ends on time
+switch or step between a frame's request and start     the frame leaves as committed, its gate is not checked again
+=====================================================  ============================================================
+
+Limits
+------
+
+* ``cycle_time`` must be below 2\ :sup:`30` ns and ``list_length`` 1 to 64.
+* A time-gated frame must reach the head of its queue within 2\ :sup:`31`
+  ns of S for the 32-bit compares.
+* The gate list has one RAM copy for the engine, one for the run table
+  and one for read-back, each a 256 x 40 array, because the RAM wrapper does
+  not tile arrays shallower than a macro.
+
+Verification
+------------
+
+The testbench (``dv/unit/egate``) contains behavioural models of bufm's
+reader port, seq, hold, the time base and the MAC, and an independent
+model of the gate list written from this section. It checks every frame
+byte by byte, with the expected correctionField computed from the local
+time it sampled at the first beat. When a list is in force it checks that
+each frame starts with its gate open and leaves the wire before the close
+(``check_gate``), except a frame requested before a step or within 250
+clocks after it, which leaves as committed. It also checks that no held
+frame is requested more than 160 ns before its S. The checker module adds
+the handshake and no-gap assertions.
+
+The tests that check gates use a MAC model paced like a 10 Gb/s MAC, a
+beat every 2.3 clocks on average and 6 idle clocks after each frame,
+because the start allowance assumes that pace. With a MAC that takes beats
+at a random 45% duty a frame was seen to end 2 ns after its gate closed in
+one run of 32. The other tests drive ``m_eth_tready`` at random duty from
+5% to 100%.
+
+===============  ==============================================================================================================================================
+test             scenario
+===============  ==============================================================================================================================================
+startup          closing beat first, then frames
+priority         60 frames of mixed classes queued behind a jumbo leave in strict class order
+gates            base 0 with local time near 1.7e18 ns, pending change replaced, 1 ms cycle, read-back
+guard            3,526 bytes kept and 3,527 dropped for a 3 us window, the 9,212-byte case, a drop after a switch, frames just inside and outside the time left, a held frame whose S leaves too little
+release          400 held frames on an idle port, release delay distribution
+jumbo            a 9,212-byte best-effort frame on the wire when a held frame falls due
+sync             300 Syncs, tagged and untagged, random times, increment changing every clock
+backpressure     ``m_eth_tready`` duty from 5% to 100%
+step             six steps of +-100 us, two of them during a realignment
+reset            reset in mid-frame, an offer in the first clock after reset
+pending          entry writes while a change is pending, a step past a pending base time
+rate             300 frames of 60 bytes back to back with 8 clocks of bufm latency
+===============  ==============================================================================================================================================

@@ -1,0 +1,178 @@
+// Handshake and invariant assertions for abt_egate
+// The assertions use the asynchronous reset in disable iff, which Verilator
+// reports as a reset that is also used synchronously.
+// verilator lint_off SYNCASYNCNET
+module abt_egate_checker
+  import abt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    input logic [DataW-1:0] m_eth_tdata,
+    input logic [KeepW-1:0] m_eth_tkeep,
+    input logic             m_eth_tlast,
+    input logic             m_eth_tvalid,
+    input logic [      0:0] m_eth_tuser,
+    input logic             m_eth_tready,
+
+    input logic             egate_bufm_req_valid,
+    input logic             egate_bufm_req_ready,
+    input logic [CellW-1:0] egate_bufm_req_head,
+    input logic             egate_bufm_req_discard,
+
+    input logic seq_egate_valid,
+    input logic seq_egate_ready,
+    input logic hold_egate_valid,
+    input logic hold_egate_ready,
+
+    input logic      egate_csr_sent,
+    input logic      egate_csr_drop_valid,
+    input abt_drop_e egate_csr_drop_reason,
+
+    // Internal state
+    input logic       closing,
+    input logic       in_frame,
+    input logic       first_beat,
+    input logic       first_gated,
+    input logic       first_due,
+    input logic [1:0] frames_out,
+    input logic       frame_push,
+    input logic       frame_push_ready,
+    input logic       ready_push,
+    input logic       ready_push_ready,
+    input logic [7:0] head_valid,
+    input logic [7:0] queue_empty
+);
+
+  logic handshake;
+  logic req_fire;
+
+  assign handshake = m_eth_tvalid && m_eth_tready;
+  assign req_fire  = egate_bufm_req_valid && egate_bufm_req_ready;
+
+  // Ethernet egress holds a beat until it is taken
+  property p_eth_hold;
+    @(posedge clk) disable iff (!rst_n) m_eth_tvalid && !m_eth_tready |=> m_eth_tvalid && $stable(
+        m_eth_tdata
+    ) && $stable(
+        m_eth_tkeep
+    ) && $stable(
+        m_eth_tlast
+    ) && $stable(
+        m_eth_tuser
+    );
+  endproperty
+  a_eth_hold :
+  assert property (p_eth_hold);
+
+  // No gap inside a frame
+  a_eth_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) in_frame |-> m_eth_tvalid);
+
+  // Keep is contiguous, and short only on a last beat
+  a_eth_keep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_eth_tvalid |-> ((m_eth_tkeep & (m_eth_tkeep + 1'b1)) == '0) && (m_eth_tkeep != '0) &&
+                     (m_eth_tlast || (m_eth_tkeep == '1)));
+
+  // Nothing leaves before initialization, and the closing beat comes first
+  a_eth_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !m_eth_tvalid);
+  a_eth_closing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    closing && m_eth_tvalid |-> m_eth_tlast && m_eth_tuser[0] && (m_eth_tkeep == 8'h01) &&
+                                (m_eth_tdata == '0));
+  a_eth_abort_only_closing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_eth_tvalid && !closing |-> !m_eth_tuser[0]);
+
+  // Sent once per frame, not for the closing beat
+  a_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    egate_csr_sent == (handshake && m_eth_tlast && !closing));
+
+  // A held frame starts only when due
+  a_release_due :
+  assert property (@(posedge clk) disable iff (!rst_n) first_beat && first_gated |-> first_due);
+
+  // Buffer requests hold until taken
+  a_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    egate_bufm_req_valid && !egate_bufm_req_ready |=> egate_bufm_req_valid &&
+    $stable(
+      egate_bufm_req_head
+  ) && $stable(
+      egate_bufm_req_discard
+  ));
+
+  // One drop pulse per discard request, always for the gate window
+  a_drop_after_discard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_fire && egate_bufm_req_discard |=> egate_csr_drop_valid);
+  a_drop_only_after_discard :
+  assert property (@(posedge clk) disable iff (!rst_n) egate_csr_drop_valid |-> $past(
+      req_fire && egate_bufm_req_discard
+  ));
+  a_drop_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    egate_csr_drop_valid |-> egate_csr_drop_reason == DropGateWindow);
+
+  // Frame records never overflow
+  a_frames_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) frames_out <= 2'd2);
+  a_frame_push :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_push |-> frame_push_ready);
+  a_ready_push_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ready_push && !ready_push_ready |=> ready_push);
+
+  // A valid head belongs to a non-empty queue
+  a_head_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n) (head_valid & queue_empty) == '0);
+
+  // Inputs are not held off for long
+  a_seq_stall :
+  assert property (@(posedge clk) disable iff (!rst_n || !init_done)
+    seq_egate_valid && !seq_egate_ready [*8] |-> hold_egate_valid);
+  a_hold_stall :
+  assert property (@(posedge clk) disable iff (!rst_n || !init_done)
+    hold_egate_valid |-> ##[0:3] hold_egate_ready);
+
+endmodule
+
+bind abt_egate abt_egate_checker u_abt_egate_checker (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .init_done             (init_done),
+    .m_eth_tdata           (m_eth_tdata),
+    .m_eth_tkeep           (m_eth_tkeep),
+    .m_eth_tlast           (m_eth_tlast),
+    .m_eth_tvalid          (m_eth_tvalid),
+    .m_eth_tuser           (m_eth_tuser),
+    .m_eth_tready          (m_eth_tready),
+    .egate_bufm_req_valid  (egate_bufm_req_valid),
+    .egate_bufm_req_ready  (egate_bufm_req_ready),
+    .egate_bufm_req_head   (egate_bufm_req_head),
+    .egate_bufm_req_discard(egate_bufm_req_discard),
+    .seq_egate_valid       (seq_egate_valid),
+    .seq_egate_ready       (seq_egate_ready),
+    .hold_egate_valid      (hold_egate_valid),
+    .hold_egate_ready      (hold_egate_ready),
+    .egate_csr_sent        (egate_csr_sent),
+    .egate_csr_drop_valid  (egate_csr_drop_valid),
+    .egate_csr_drop_reason (egate_csr_drop_reason),
+    .closing               (u_tx.closing_q),
+    .in_frame              (u_tx.in_frame_q),
+    .first_beat            (u_tx.first_beat),
+    .first_gated           (u_tx.ready_out.gated),
+    .first_due             (u_tx.due_q),
+    .frames_out            (u_tx.frames_q),
+    .frame_push            (u_tx.frame_valid),
+    .frame_push_ready      (u_tx.req_in_ready),
+    .ready_push            (u_tx.ready_in_valid),
+    .ready_push_ready      (u_tx.ready_in_ready),
+    .head_valid            (u_queue.head_valid_q),
+    .queue_empty           (u_queue.empty_q)
+);
+// verilator lint_on SYNCASYNCNET

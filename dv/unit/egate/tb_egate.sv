@@ -1,0 +1,1544 @@
+// Unit testbench of abt_egate
+
+module tb_egate;
+  import abt_pkg::*;
+
+  // Test knobs
+  string       test_name;
+  int unsigned seed;
+  longint      max_cycles;
+
+  // Clock and reset
+  logic        clk;
+  logic        rst_n = 1'b0;
+  longint      cyc = 0;
+
+  initial begin
+    clk = 1'b0;
+    forever #1.389 clk = ~clk;
+  end
+
+  always @(posedge clk) cyc <= cyc + 1;
+
+  // ------------------------------------------------------------------
+  // Time base model
+  // ------------------------------------------------------------------
+  localparam logic [39:0] IncrNominal = 40'h2_C71C_71C7;  // 2.7778 ns
+
+  logic      [95:0] time_acc_q;  // 64 ns + 32 fraction bits
+  logic      [95:0] sched_off_q;  // sum of backward steps
+  logic      [39:0] incr_q;
+  logic             wobble;
+  int               step_requests = 0;
+  int               steps_done = 0;
+  logic      [79:0] step_size;
+  int               time_loads = 0;
+  int               time_loads_done = 0;
+  logic      [63:0] time_load_ns;
+  abt_time_t        local_time;
+  abt_time_t        sched_time;
+  abt_step_t        step;
+  logic      [95:0] sched_acc;
+
+  assign sched_acc  = time_acc_q + sched_off_q;
+  assign local_time = {time_acc_q[95:32], time_acc_q[31:16]};
+  assign sched_time = {sched_acc[95:32], sched_acc[31:16]};
+
+  always @(posedge clk) begin
+    logic [95:0] step96;
+    logic [39:0] next_incr;
+    step96 = {{16{step_size[79]}}, step_size} << 16;
+    next_incr = wobble ? IncrNominal + 40'($urandom_range(0, 32'h1000_0000)) - 40'h0800_0000 :
+        IncrNominal;
+    incr_q <= next_incr;
+    step.valid <= 1'b0;
+    step.size <= step_size;
+    if (time_loads != time_loads_done) begin
+      time_acc_q      <= {time_load_ns, 32'd0};
+      sched_off_q     <= '0;
+      time_loads_done <= time_loads;
+    end else if (step_requests != steps_done) begin
+      time_acc_q <= time_acc_q + {56'd0, incr_q} + step96;
+      if (step96[95]) begin
+        sched_off_q <= sched_off_q - step96;
+      end
+      step.valid <= 1'b1;
+      steps_done <= step_requests;
+    end else begin
+      time_acc_q <= time_acc_q + {56'd0, incr_q};
+    end
+  end
+
+  task automatic set_time(input longint unsigned ns);
+    time_load_ns = ns;
+    time_loads++;
+    @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  longint last_step_cyc = -1000000;
+
+  task automatic do_step(input longint signed ns);
+    step_size = 80'(ns) << 16;
+    step_requests++;
+    @(posedge clk);
+    last_step_cyc = cyc;
+    @(posedge clk);
+  endtask
+
+  // ------------------------------------------------------------------
+  // DUT
+  // ------------------------------------------------------------------
+  logic            [         31:0] csr_egate_latency;
+  abt_qbv_ctl_t                    qbv_ctl;
+  logic                            read_bank;
+  logic            [QbvIndexW-1:0] read_index;
+  abt_gate_entry_t                 qbv_entry;
+  abt_qbv_status_t                 qbv_status;
+  logic                            qbv_switched;
+  logic                            init_done;
+  logic                            seq_valid;
+  logic                            seq_ready;
+  abt_desc_t                       seq_desc;
+  logic                            hold_valid;
+  logic                            hold_ready;
+  abt_desc_t                       hold_desc;
+  abt_time_t                       hold_sched;
+  logic                            req_valid;
+  logic                            req_ready;
+  logic            [    CellW-1:0] req_head;
+  logic                            req_discard;
+  logic                            rdesc_valid;
+  logic                            rdesc_ready;
+  abt_desc_t                       rdesc;
+  logic                            beat_valid;
+  logic                            beat_ready;
+  abt_beat_t                       beat;
+  logic            [    DataW-1:0] eth_tdata;
+  logic            [    KeepW-1:0] eth_tkeep;
+  logic                            eth_tlast;
+  logic                            eth_tvalid;
+  logic            [          0:0] eth_tuser;
+  logic                            eth_tready;
+  logic                            sent;
+  logic                            drop_valid;
+  abt_drop_e                       drop_reason;
+
+  abt_egate u_dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .init_done             (init_done),
+      .csr_egate_latency     (csr_egate_latency),
+      .csr_qbv_ctl           (qbv_ctl),
+      .csr_qbv_read_bank     (read_bank),
+      .csr_qbv_read_index    (read_index),
+      .egate_csr_qbv_entry   (qbv_entry),
+      .egate_csr_qbv_status  (qbv_status),
+      .egate_csr_qbv_switched(qbv_switched),
+      .tbase_local_time      (local_time),
+      .tbase_sched_time      (sched_time),
+      .tbase_step            (step),
+      .seq_egate_valid       (seq_valid),
+      .seq_egate_ready       (seq_ready),
+      .seq_egate_desc        (seq_desc),
+      .hold_egate_valid      (hold_valid),
+      .hold_egate_ready      (hold_ready),
+      .hold_egate_desc       (hold_desc),
+      .hold_egate_sched      (hold_sched),
+      .egate_bufm_req_valid  (req_valid),
+      .egate_bufm_req_ready  (req_ready),
+      .egate_bufm_req_head   (req_head),
+      .egate_bufm_req_discard(req_discard),
+      .bufm_egate_rdesc_valid(rdesc_valid),
+      .bufm_egate_rdesc_ready(rdesc_ready),
+      .bufm_egate_rdesc      (rdesc),
+      .bufm_egate_beat_valid (beat_valid),
+      .bufm_egate_beat_ready (beat_ready),
+      .bufm_egate_beat       (beat),
+      .m_eth_tdata           (eth_tdata),
+      .m_eth_tkeep           (eth_tkeep),
+      .m_eth_tlast           (eth_tlast),
+      .m_eth_tvalid          (eth_tvalid),
+      .m_eth_tuser           (eth_tuser),
+      .m_eth_tready          (eth_tready),
+      .egate_csr_sent        (sent),
+      .egate_csr_drop_valid  (drop_valid),
+      .egate_csr_drop_reason (drop_reason)
+  );
+
+  // ------------------------------------------------------------------
+  // Frames
+  // ------------------------------------------------------------------
+  int errors;
+
+  class frame_c;
+    int           id;
+    byte unsigned bytes                                                 [$];
+    abt_desc_t    desc;  // as bufm reads it
+    bit           gated;
+    abt_time_t    sched;
+    longint       handover_ns;
+    bit           expect_drop;
+    // Filled on the way
+    longint       due_cyc;
+    longint       start_cyc;
+    longint       end_cyc;
+    longint       left12_cyc;  // handshake that leaves 12 beats to send
+    longint       offer_cyc;  // first cycle its first beat was offered
+    longint       req_cyc;  // cycle it was requested from bufm
+    abt_time_t    start_local;
+    bit           done;
+  endclass
+
+  frame_c frames          [int];
+  int     outstanding = 0;
+  int     gated_pending   [$];
+  int     next_id;
+  int     free_cells      [$];
+  int     cell_owner      [int];
+
+  function automatic abt_time_t rand_time();
+    abt_time_t t;
+    t.ns   = {$urandom(), $urandom()};
+    t.frac = 16'($urandom());
+    return t;
+  endfunction
+
+  // Build a frame; the id sits in its last four bytes
+  function automatic frame_c make_frame(int len, int tclass, bit sync, bit vlan);
+    frame_c f = new();
+    int     cell_id;
+    int     ptp;
+    f.id = next_id++;
+    for (int i = 0; i < len; i++) f.bytes.push_back(8'($urandom()));
+    if (vlan) begin
+      f.bytes[12] = 8'h81;
+      f.bytes[13] = 8'h00;
+      f.bytes[14] = 8'(tclass << 5);
+      ptp = 18;
+    end else begin
+      ptp = 14;
+    end
+    f.bytes[ptp-2] = sync ? 8'h88 : 8'h08;
+    f.bytes[ptp-1] = sync ? 8'hF7 : 8'h00;
+    if (sync) f.bytes[ptp] = 8'h10;  // transportSpecific 1, messageType Sync
+    for (int k = 0; k < 4; k++) f.bytes[len-4+k] = 8'(f.id >> (24 - 8 * k));
+    cell_id = free_cells[$urandom_range(0, free_cells.size()-1)];
+    foreach (free_cells[i])
+    if (free_cells[i] == cell_id) begin
+      free_cells.delete(i);
+      break;
+    end
+    cell_owner[cell_id] = f.id;
+    f.desc              = '0;
+    f.desc.head         = CellW'(cell_id);
+    f.desc.tail         = CellW'($urandom());
+    f.desc.len          = LenW'(len);
+    f.desc.tclass       = ClassW'(tclass);
+    f.desc.stream       = StreamW'($urandom());
+    f.desc.seq          = SeqW'($urandom());
+    f.desc.flags.sync   = sync;
+    f.desc.flags.vlan   = vlan;
+    f.desc.ingress      = rand_time();
+    frames[f.id]        = f;
+    outstanding++;
+    return f;
+  endfunction
+
+  // Descriptor as seq or hold hands it over: only head, tail, len, class
+  // and flags are reliable, the rest is scrambled on purpose
+  function automatic abt_desc_t feed_desc(frame_c f);
+    abt_desc_t d = f.desc;
+    d.stream  = StreamW'($urandom());
+    d.seq     = SeqW'($urandom());
+    d.ingress = rand_time();
+    return d;
+  endfunction
+
+  function automatic void release_cell(frame_c f);
+    cell_owner.delete(int'(f.desc.head));
+    free_cells.push_back(int'(f.desc.head));
+  endfunction
+
+  // ------------------------------------------------------------------
+  // seq and hold feeders
+  // ------------------------------------------------------------------
+  int seq_queue[$];
+  int hold_queue[$];
+  int feed_gap_pct;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_valid <= 1'b0;
+    end else begin
+      int n;
+      n = (seq_valid && seq_ready) ? 1 : 0;
+      if (n == 1) void'(seq_queue.pop_front());
+      if ((seq_valid && !seq_ready)) begin
+        // hold the offer
+      end else if (seq_queue.size() > 0 && ($urandom_range(0, 99) >= feed_gap_pct)) begin
+        seq_valid <= 1'b1;
+        seq_desc  <= feed_desc(frames[seq_queue[0]]);
+      end else begin
+        seq_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid <= 1'b0;
+    end else begin
+      if (hold_valid && hold_ready) void'(hold_queue.pop_front());
+      if (hold_valid && !hold_ready) begin
+        // hold the offer
+      end else if (hold_queue.size() > 0 &&
+                   (longint'(sched_time.ns) >= frames[hold_queue[0]].handover_ns)) begin
+        hold_valid <= 1'b1;
+        hold_desc  <= feed_desc(frames[hold_queue[0]]);
+        hold_sched <= frames[hold_queue[0]].sched;
+      end else begin
+        hold_valid <= 1'b0;
+      end
+    end
+  end
+
+  task automatic send_seq(frame_c f);
+    seq_queue.push_back(f.id);
+  endtask
+
+  // Hand a frame to hold's port some time before its S
+  task automatic send_hold(frame_c f, longint unsigned s_ns, int lead_ns);
+    f.gated       = 1'b1;
+    f.sched.ns    = s_ns;
+    f.sched.frac  = 16'($urandom());
+    f.handover_ns = longint'(s_ns) - lead_ns;
+    f.due_cyc     = -1;
+    hold_queue.push_back(f.id);
+    gated_pending.push_back(f.id);
+  endtask
+
+  // ------------------------------------------------------------------
+  // Buffer reader model
+  // ------------------------------------------------------------------
+  typedef struct {
+    int     id;
+    longint at;
+  } bufm_req_t;
+
+  bufm_req_t bufm_reqs           [$];
+  int        bufm_state;
+  int        bufm_beat;
+  int        bufm_lat;
+  int        discards_seen;
+  int        bufm_ready_pct = 90;
+  int        bufm_lat_min = 2;
+  int        requests_seen;
+
+  function automatic abt_beat_t beat_of(frame_c f, int n);
+    abt_beat_t b;
+    int        len = f.bytes.size();
+    b.data = '0;
+    b.keep = '0;
+    for (int lane = 0; lane < 8; lane++) begin
+      if (8 * n + lane < len) begin
+        b.data[8*lane+:8] = f.bytes[8*n+lane];
+        b.keep[lane]      = 1'b1;
+      end
+    end
+    b.last = (8 * n + 8 >= len);
+    return b;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_ready   <= 1'b0;
+      rdesc_valid <= 1'b0;
+      beat_valid  <= 1'b0;
+      bufm_state  <= 0;
+      bufm_reqs.delete();
+    end else begin
+      req_ready <= ($urandom_range(1, 100) <= bufm_ready_pct);
+
+      if (req_valid && req_ready) begin
+        if (!cell_owner.exists(int'(req_head))) begin
+          $display("ERROR: request for cell %0d expected a queued frame seen none", req_head);
+          errors++;
+        end else begin
+          frame_c f;
+          f = frames[cell_owner[int'(req_head)]];
+          requests_seen++;
+          if (req_discard) begin
+            discards_seen++;
+            if (!f.expect_drop) begin
+              $display("ERROR: discard of frame %0d expected 0 seen 1", f.id);
+              errors++;
+            end
+            f.done = 1'b1;
+            outstanding--;
+            release_cell(f);
+          end else begin
+            // A held frame may be requested at most the lead time before S
+            if (f.gated && {f.sched.ns, f.sched.frac} > {sched_time.ns + 64'd160, sched_time.frac})
+            begin
+              $display("ERROR: frame %0d requested %0d ns before S expected at most 160", f.id,
+                       longint'(f.sched.ns - sched_time.ns));
+              errors++;
+            end
+            f.req_cyc = cyc;
+            bufm_reqs.push_back('{id: f.id, at: cyc});
+          end
+        end
+      end
+
+      unique case (bufm_state)
+        0: begin
+          if (bufm_reqs.size() > 0) begin
+            bufm_lat   = $urandom_range(bufm_lat_min, 8);
+            bufm_state = 1;
+          end
+        end
+        1: begin
+          if (cyc >= bufm_reqs[0].at + bufm_lat) begin
+            rdesc_valid <= 1'b1;
+            rdesc       <= frames[bufm_reqs[0].id].desc;
+            bufm_state = 2;
+          end
+        end
+        2: begin
+          if (rdesc_valid && rdesc_ready) begin
+            rdesc_valid <= 1'b0;
+            beat_valid  <= 1'b1;
+            beat        <= beat_of(frames[bufm_reqs[0].id], 0);
+            bufm_beat  = 0;
+            bufm_state = 3;
+          end
+        end
+        3: begin
+          if (beat_valid && beat_ready) begin
+            if (beat.last) begin
+              beat_valid <= 1'b0;
+              void'(bufm_reqs.pop_front());
+              bufm_state = 0;
+            end else begin
+              bufm_beat++;
+              beat <= beat_of(frames[bufm_reqs[0].id], bufm_beat);
+            end
+          end
+        end
+        default: bufm_state = 0;
+      endcase
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Independent model of the gate list
+  // ------------------------------------------------------------------
+  class gate_model_c;
+    bit           active;
+    longint       ref_start;  // a cycle start
+    longint       cycle;
+    int           length;
+    bit     [7:0] gates                       [64];
+    longint       ends                        [64];
+
+    function void load(longint ref_ns, longint cycle_ns, int n, bit [7:0] g[64], longint iv[64]);
+      longint start = 0;
+      bit     ended = 0;
+      active    = 1;
+      ref_start = ref_ns;
+      cycle     = cycle_ns;
+      length    = n;
+      for (int i = 0; i < n; i++) begin
+        gates[i] = g[i];
+        if (ended) begin
+          ends[i] = cycle;
+        end else if (i == n - 1 || start + iv[i] >= cycle) begin
+          ends[i] = cycle;
+          ended   = 1;
+        end else begin
+          ends[i] = start + iv[i];
+        end
+        start = ends[i];
+      end
+    endfunction
+
+    function longint cycle_start(longint t);
+      longint d = t - ref_start;
+      longint q = d / cycle;
+      if (d < 0 && q * cycle != d) q = q - 1;
+      return ref_start + q * cycle;
+    endfunction
+
+    function int entry_at(longint pos);
+      for (int i = 0; i < length; i++) if (pos < ends[i]) return i;
+      return length - 1;
+    endfunction
+
+    function bit [7:0] gates_at(longint t);
+      if (!active) return 8'hFF;
+      return gates[entry_at(t-cycle_start(t))];
+    endfunction
+
+    // Absolute instant the gate of class c next closes, -1 if never
+    function longint close_after(longint t, int c);
+      longint cs = cycle_start(t);
+      int     i = entry_at(t - cs);
+      longint start;
+      if (!active) return -1;
+      if (!gates[i][c]) return t;
+      for (int n = 0; n < 2 * length + 2; n++) begin
+        if (ends[i] == cycle || i == length - 1) begin
+          i  = 0;
+          cs = cs + cycle;
+        end else begin
+          i++;
+        end
+        start = (i == 0) ? 0 : ends[i-1];
+        if (ends[i] > start && !gates[i][c]) return cs + start;
+      end
+      return -1;
+    endfunction
+  endclass
+
+  gate_model_c         gate_model;
+  longint              gate_check_after;  // local ns before which starts are not checked
+
+  // ------------------------------------------------------------------
+  // Ethernet egress monitor
+  // ------------------------------------------------------------------
+  int                  eth_duty;
+  bit                  closing_seen = 0;
+  int                  closing_count = 0;
+  int                  resets = 0;
+  byte unsigned        rx_bytes                                                          [$];
+  longint              rx_beat_cyc                                                       [$];
+  longint              rx_offer_cyc = -1;
+  longint              rx_start_cyc;
+  abt_time_t           rx_start_local;
+  abt_time_t           rx_start_sched;
+  int                  sent_order                                                        [$];
+  int                  sent_pulses;
+  int                  switch_pulses = 0;
+  int                  drop_pulses;
+  int                  frames_out;
+  int                  release_hist                                                      [int];
+  int                  release_max;
+  int                  gate_checked;
+  logic         [31:0] latency_now;
+
+  // The MAC takes beats either at random duty or paced like a 10 Gb/s MAC:
+  // a beat every 2.3 clocks on average and a 6-clock gap after each frame
+  // for preamble and inter-frame gap
+  bit                  eth_paced = 0;
+  int                  mac_credit;
+  int                  mac_gap;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eth_tready <= 1'b0;
+      mac_credit = 0;
+      mac_gap    = 0;
+    end else if (eth_paced) begin
+      if (eth_tvalid && eth_tready) begin
+        mac_credit -= 1000;
+        if (eth_tlast) mac_gap = 6;
+      end
+      if (mac_gap > 0) mac_gap--;
+      else if (mac_credit < 1000) mac_credit += 434;
+      eth_tready <= (mac_gap == 0) && (mac_credit >= 1000);
+    end else begin
+      eth_tready <= ($urandom_range(1, 100) <= eth_duty);
+    end
+  end
+
+
+  always @(posedge clk) begin
+    if (rst_n && sent) sent_pulses++;
+    if (rst_n && qbv_switched) switch_pulses++;
+    if (rst_n && drop_valid) begin
+      drop_pulses++;
+      if (drop_reason != DropGateWindow) begin
+        $display("ERROR: drop reason expected %0d seen %0d", DropGateWindow, drop_reason);
+        errors++;
+      end
+    end
+  end
+
+  // The due cycle of every held frame, from the model's schedule time
+  task automatic track_due();
+    for (int i = gated_pending.size() - 1; i >= 0; i--) begin
+      frame_c f;
+      f = frames[gated_pending[i]];
+      if ({sched_time.ns, sched_time.frac} >= {f.sched.ns, f.sched.frac}) begin
+        f.due_cyc = cyc;
+        gated_pending.delete(i);
+      end
+    end
+  endtask
+
+  function automatic void check_frame(frame_c f);
+    int                  len = f.bytes.size();
+    int                  off = f.desc.flags.vlan ? 26 : 22;
+    logic         [63:0] field_in;
+    logic         [63:0] field_exp;
+    logic         [63:0] egress;
+    byte unsigned        exp_bytes                         [$];
+    exp_bytes = f.bytes;
+    if (f.desc.flags.sync) begin
+      for (int k = 0; k < 8; k++) field_in[63-8*k-:8] = f.bytes[off+k];
+      egress    = {f.start_local.ns[47:0], f.start_local.frac} + 64'(latency_now);
+      field_exp = field_in + egress - {f.desc.ingress.ns[47:0], f.desc.ingress.frac};
+      for (int k = 0; k < 8; k++) exp_bytes[off+k] = field_exp[63-8*k-:8];
+    end
+    if (rx_bytes.size() != len) begin
+      $display("ERROR: frame %0d length expected %0d seen %0d", f.id, len, rx_bytes.size());
+      errors++;
+      return;
+    end
+    for (int i = 0; i < len; i++) begin
+      if (rx_bytes[i] != exp_bytes[i]) begin
+        $display("ERROR: frame %0d byte %0d expected %02x seen %02x", f.id, i, exp_bytes[i],
+                 rx_bytes[i]);
+        errors++;
+        return;
+      end
+    end
+  endfunction
+
+  // Gate and guard band: open at the start, and the wire time fits
+  function automatic void check_gate(frame_c f);
+    longint       t = longint'(f.start_local.ns);
+    int           c = int'(f.desc.tclass);
+    bit     [7:0] open_now;
+    longint       close;
+    longint       lhs;
+    longint       rhs;
+    if (gate_model == null || !gate_model.active || t < gate_check_after) return;
+    // A frame requested before a step, or while the cycle is realigned
+    // after it, leaves as committed
+    if (f.req_cyc <= last_step_cyc + 250) return;
+    gate_checked++;
+    open_now = gate_model.gates_at(t);
+    if (!open_now[c]) begin
+      $display("ERROR: frame %0d class %0d gate at start %0d expected open seen closed", f.id, c,
+               t);
+      errors++;
+      return;
+    end
+    close = gate_model.close_after(t, c);
+    if (close < 0) return;
+    // start + 0.8 (len + 24) <= close, in units of 2^-16 ns times 5
+    lhs = 5 * (longint'(f.start_local.frac)) + 4 * 65536 * longint'(f.bytes.size() + 24);
+    rhs = 5 * 65536 * (close - t);
+    if (lhs > rhs) begin
+      $display("ERROR: frame %0d class %0d ends after its gate closes, close %0d expected >= %0d",
+               f.id, c, close, t + (4 * (f.bytes.size() + 24) + 4) / 5);
+      errors++;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    track_due();
+    if (!rst_n) begin
+      closing_seen = 1'b0;
+      rx_bytes.delete();
+      rx_beat_cyc.delete();
+      rx_offer_cyc = -1;
+    end
+    if (rst_n && eth_tvalid && closing_seen && rx_bytes.size() == 0 && rx_offer_cyc < 0) begin
+      rx_offer_cyc = cyc;
+    end
+    if (rst_n && eth_tvalid && eth_tready) begin
+      if (!closing_seen) begin
+        closing_seen = 1'b1;
+        closing_count++;
+        if (!(eth_tlast && eth_tuser[0] && eth_tkeep == 8'h01 && eth_tdata == '0)) begin
+          $display("ERROR: first beat expected closing beat seen last %0b user %0b keep %02x",
+                   eth_tlast, eth_tuser, eth_tkeep);
+          errors++;
+        end
+      end else begin
+        if (rx_bytes.size() == 0) begin
+          rx_start_cyc   = cyc;
+          rx_start_local = local_time;
+          rx_start_sched = sched_time;
+        end
+        if (eth_tuser[0]) begin
+          $display("ERROR: abort flag on a frame beat expected 0 seen 1");
+          errors++;
+        end
+        for (int lane = 0; lane < 8; lane++)
+        if (eth_tkeep[lane]) rx_bytes.push_back(eth_tdata[8*lane+:8]);
+        rx_beat_cyc.push_back(cyc);
+        if (eth_tlast) begin
+          int id;
+          int n;
+          n  = rx_bytes.size();
+          id = (n >= 4) ? {rx_bytes[n-4], rx_bytes[n-3], rx_bytes[n-2], rx_bytes[n-1]} : -1;
+          if (!frames.exists(id) || frames[id].done) begin
+            $display("ERROR: frame id expected a queued frame seen %0d", id);
+            errors++;
+          end else begin
+            frame_c f;
+            f             = frames[id];
+            f.start_cyc   = rx_start_cyc;
+            f.end_cyc     = cyc;
+            f.start_local = rx_start_local;
+            f.left12_cyc  = (rx_beat_cyc.size() > 12) ? rx_beat_cyc[rx_beat_cyc.size()-13] : -1;
+            f.offer_cyc   = rx_offer_cyc;
+            f.done        = 1'b1;
+            outstanding--;
+            if (f.expect_drop) begin
+              $display("ERROR: frame %0d expected dropped seen sent", id);
+              errors++;
+            end
+            check_frame(f);
+            check_gate(f);
+            if (f.gated) begin
+              longint delay;
+              delay = f.start_cyc - f.due_cyc;
+              if (f.due_cyc < 0 || {rx_start_sched.ns, rx_start_sched.frac} <
+                  {f.sched.ns, f.sched.frac}) begin
+                $display("ERROR: frame %0d start expected at or after S %0d seen at %0d", id,
+                         f.sched.ns, rx_start_sched.ns);
+                errors++;
+              end
+              if (!release_hist.exists(int'(delay))) release_hist[int'(delay)] = 0;
+              release_hist[int'(delay)]++;
+              if (delay > release_max) release_max = int'(delay);
+            end
+            sent_order.push_back(id);
+            frames_out++;
+            release_cell(f);
+          end
+          rx_bytes.delete();
+          rx_beat_cyc.delete();
+          rx_offer_cyc = -1;
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Register side
+  // ------------------------------------------------------------------
+  task automatic write_entry(int index, bit [7:0] gates, int unsigned interval);
+    @(posedge clk);
+    qbv_ctl.entry_write    <= 1'b1;
+    qbv_ctl.entry_index    <= QbvIndexW'(index);
+    qbv_ctl.entry.gates    <= gates;
+    qbv_ctl.entry.interval <= interval;
+    @(posedge clk);
+    qbv_ctl.entry_write <= 1'b0;
+  endtask
+
+  // Returns the local ns of the request cycle
+  task automatic change_request(longint unsigned base, int unsigned cycle_ns, int n,
+                                output longint t_req);
+    @(posedge clk);
+    qbv_ctl.base_time      <= base;
+    qbv_ctl.cycle_time     <= cycle_ns;
+    qbv_ctl.list_length    <= 7'(n);
+    qbv_ctl.change_request <= 1'b1;
+    @(posedge clk);
+    t_req = longint'(local_time.ns);
+    qbv_ctl.change_request <= 1'b0;
+  endtask
+
+  function automatic longint expected_switch(longint base, longint cycle_ns, longint t_req);
+    longint t_ref = t_req + 4096;
+    longint n;
+    if (base >= t_ref) return base;
+    n = (t_ref - base + cycle_ns - 1) / cycle_ns;
+    return base + n * cycle_ns;
+  endfunction
+
+  // Wait for the switch and check its instant
+  task automatic await_switch(longint expect_ns, longint limit_cycles);
+    longint start = cyc;
+    while (!qbv_switched && cyc < start + limit_cycles) @(posedge clk);
+    if (!qbv_switched) begin
+      $display("ERROR: switch at %0d expected seen none", expect_ns);
+      errors++;
+      return;
+    end
+    // The engine switches on local time of the previous clock
+    if (longint'(local_time.ns) < expect_ns || longint'(local_time.ns) > expect_ns + 14) begin
+      $display("ERROR: switch instant expected %0d seen local %0d", expect_ns, local_time.ns);
+      errors++;
+    end else begin
+      $display("switch at %0d, %0d ns after the instant", expect_ns,
+               longint'(local_time.ns) - expect_ns);
+    end
+    @(posedge clk);
+  endtask
+
+  // Load the admin bank and the model's copy
+  bit [7:0] list_gates[64];
+  longint list_iv[64];
+
+  task automatic load_list(int n);
+    for (int i = 0; i < n; i++) write_entry(i, list_gates[i], 32'(list_iv[i]));
+  endtask
+
+  // ------------------------------------------------------------------
+  // Helpers
+  // ------------------------------------------------------------------
+  task automatic wait_cycles(longint n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_drained(longint limit_cycles);
+    longint start = cyc;
+    while (outstanding > 0 && cyc < start + limit_cycles) @(posedge clk);
+    if (outstanding > 0) begin
+      foreach (frames[i])
+      if (!frames[i].done) begin
+        $display("ERROR: frame %0d class %0d len %0d expected %s seen pending", i,
+                 frames[i].desc.tclass, frames[i].bytes.size(),
+                 frames[i].expect_drop ? "dropped" : "sent");
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic reset_dut();
+    rst_n      = 1'b0;
+    qbv_ctl    = '0;
+    read_bank  = 1'b0;
+    read_index = '0;
+    step_size  = '0;
+    wobble     = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    while (!init_done) @(posedge clk);
+    repeat (20) @(posedge clk);
+    resets++;
+    if (closing_count != resets) begin
+      $display("ERROR: closing beats expected %0d seen %0d", resets, closing_count);
+      errors++;
+    end
+  endtask
+
+  function automatic void print_release();
+    int total = 0;
+    foreach (release_hist[d]) total += release_hist[d];
+    $display("release delay distribution (cycles from S to first beat, %0d frames):", total);
+    foreach (release_hist[d]) $display("  %0d cycles: %0d", d, release_hist[d]);
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Tests
+  // ------------------------------------------------------------------
+
+  // Strict priority: a slow jumbo holds the port while a mix is queued
+  task automatic test_priority();
+    frame_c blocker;
+    int     expected[$];
+    frame_c mix     [$];
+    eth_duty = 50;
+    blocker  = make_frame(9000, 0, 0, 0);
+    send_seq(blocker);
+    while (rx_bytes.size() == 0) @(posedge clk);
+    for (int i = 0; i < 60; i++) begin
+      frame_c f = make_frame(
+          $urandom_range(60, 400), $urandom_range(0, 7), 0, $urandom_range(0, 1)
+      );
+      mix.push_back(f);
+      send_seq(f);
+    end
+    wait_drained(200000);
+    for (int c = 7; c >= 0; c--)
+      foreach (mix[i]) if (mix[i].desc.tclass == c) expected.push_back(mix[i].id);
+    if (sent_order.size() != expected.size() + 1) begin
+      $display("ERROR: frames sent expected %0d seen %0d", expected.size() + 1, sent_order.size());
+      errors++;
+    end else begin
+      for (int i = 0; i < expected.size(); i++) begin
+        if (sent_order[i+1] != expected[i]) begin
+          $display("ERROR: position %0d expected frame %0d (class %0d) seen %0d (class %0d)", i,
+                   expected[i], frames[expected[i]].desc.tclass, sent_order[i+1],
+                   frames[sent_order[i+1]].desc.tclass);
+          errors++;
+          break;
+        end
+      end
+    end
+  endtask
+
+  // Random traffic of every class for a while
+  task automatic traffic(int count, int max_len, int gated_pct, longint spacing_cycles);
+    for (int i = 0; i < count; i++) begin
+      int c = $urandom_range(0, 7);
+      frame_c f = make_frame(
+          $urandom_range(60, max_len), c, ($urandom_range(0, 9) == 0), $urandom_range(0, 1)
+      );
+      if ($urandom_range(1, 100) <= gated_pct) begin
+        send_hold(f, sched_time.ns + 64'($urandom_range(400, 3000)), $urandom_range(170, 250));
+      end else begin
+        send_seq(f);
+      end
+      wait_cycles($urandom_range(1, int'(spacing_cycles)));
+      while (free_cells.size() < 64) @(posedge clk);
+    end
+  endtask
+
+  // Gate schedules, changes and read-back
+  task automatic test_gates();
+    int     switches_before;
+    longint t_req;
+    longint sw;
+    longint base;
+    eth_duty = 45;
+    eth_paced = 1;
+    gate_model = new();
+    gate_check_after = 0;
+
+    // List A, base 0 far in the past, 10 us cycle
+    list_gates[0] = 8'h81;
+    list_iv[0] = 3000;
+    list_gates[1] = 8'h06;
+    list_iv[1] = 2000;
+    list_gates[2] = 8'h78;
+    list_iv[2] = 2500;
+    list_gates[3] = 8'hFF;
+    list_iv[3] = 2500;
+    load_list(4);
+
+    // Read back the admin bank
+    for (int i = 0; i < 4; i++) begin
+      @(posedge clk);
+      read_bank  <= 1'b1;
+      read_index <= QbvIndexW'(i);
+      wait_cycles(4);
+      if (qbv_entry.gates != list_gates[i] || qbv_entry.interval != 32'(list_iv[i])) begin
+        $display("ERROR: read-back of entry %0d expected %02x/%0d seen %02x/%0d", i, list_gates[i],
+                 list_iv[i], qbv_entry.gates, qbv_entry.interval);
+        errors++;
+      end
+    end
+
+    change_request(0, 10000, 4, t_req);
+    sw = expected_switch(0, 10000, t_req);
+    @(posedge clk);
+    if (!qbv_status.change_pending) begin
+      $display("ERROR: change pending expected 1 seen 0");
+      errors++;
+    end
+    qbv_ctl.enable <= 1'b1;
+    await_switch(sw, 20000);
+    gate_model.load(sw, 10000, 4, list_gates, list_iv);
+    @(posedge clk);
+    if (qbv_status.change_pending || !qbv_status.oper_valid || qbv_status.oper_bank != 1'b1) begin
+      $display("ERROR: status after switch expected pending 0 valid 1 bank 1 seen %b", qbv_status);
+      errors++;
+    end
+    traffic(150, 1500, 20, 60);
+    wait_drained(400000);
+
+    // List B requested for the future, then replaced by list C while pending
+    switches_before = switch_pulses;
+    list_gates[0] = 8'hF0;
+    list_iv[0] = 4000;
+    list_gates[1] = 8'h0F;
+    list_iv[1] = 4000;
+    load_list(2);
+    base = longint'(local_time.ns) + 60000;
+    change_request(base, 8000, 2, t_req);
+    wait_cycles(3000);
+    list_gates[0] = 8'hC3;
+    list_iv[0] = 1500;
+    list_gates[1] = 8'h3C;
+    list_iv[1] = 2500;
+    list_gates[2] = 8'h00;
+    list_iv[2] = 500;
+    list_gates[3] = 8'hFF;
+    list_iv[3] = 2500;
+    load_list(4);
+    base = longint'(local_time.ns) + 20000;
+    change_request(base, 7000, 4, t_req);
+    sw = expected_switch(base, 7000, t_req);
+    await_switch(sw, 40000);
+    gate_model.load(sw, 7000, 4, list_gates, list_iv);
+    traffic(120, 1500, 20, 60);
+    wait_drained(400000);
+    // The replaced list must never come into force
+    wait_cycles(30000);
+    if (switch_pulses != switches_before + 1) begin
+      $display("ERROR: switches after a replaced request expected 1 seen %0d",
+               switch_pulses - switches_before);
+      errors++;
+    end
+    if (qbv_status.change_pending) begin
+      $display("ERROR: change pending after the switch expected 0 seen 1");
+      errors++;
+    end
+
+    // A 1 ms cycle with base 0, local time on the PTP epoch scale
+    list_gates[0] = 8'hFF;
+    list_iv[0] = 600000;
+    list_gates[1] = 8'h0F;
+    list_iv[1] = 400000;
+    load_list(2);
+    change_request(0, 1000000, 2, t_req);
+    sw = expected_switch(0, 1000000, t_req);
+    await_switch(sw, 400000);
+    gate_model.load(sw, 1000000, 2, list_gates, list_iv);
+    traffic(60, 1500, 10, 60);
+    wait_drained(400000);
+  endtask
+
+  // Guard band and the gate-window drop at their boundaries
+  task automatic test_guard();
+    longint t_req;
+    longint sw;
+    frame_c f;
+    frame_c late;
+    longint base;
+    eth_duty   = 45;
+    eth_paced  = 1;
+    gate_model = new();
+    qbv_ctl.enable <= 1'b1;
+
+    // In a 20 us cycle class 5 is open 3 us, class 2 5 us and class 6 6 us
+    list_gates[0] = 8'h20;
+    list_iv[0] = 3000;
+    list_gates[1] = 8'h00;
+    list_iv[1] = 2000;
+    list_gates[2] = 8'h04;
+    list_iv[2] = 5000;
+    list_gates[3] = 8'h40;
+    list_iv[3] = 6000;
+    list_gates[4] = 8'h00;
+    list_iv[4] = 4000;
+    load_list(5);
+    change_request(0, 20000, 5, t_req);
+    sw = expected_switch(0, 20000, t_req);
+    await_switch(sw, 40000);
+    gate_model.load(sw, 20000, 5, list_gates, list_iv);
+
+    // 3526 bytes is the longest frame the 3 us window takes, 3527 is dropped
+    f = make_frame(3526, 5, 0, 0);
+    send_seq(f);
+    f = make_frame(3527, 5, 0, 0);
+    f.expect_drop = 1;
+    send_seq(f);
+    // Two frames of 1,700 bytes fit one window, a third waits for the next
+    for (int i = 0; i < 3; i++) begin
+      f = make_frame(1700, 5, 0, 0);
+      send_seq(f);
+    end
+    // 9,212 bytes never fit 5 us, 6,026 just do
+    f = make_frame(9212, 2, 0, 0);
+    f.expect_drop = 1;
+    send_seq(f);
+    f = make_frame(6026, 2, 0, 0);
+    send_seq(f);
+    f = make_frame(6027, 2, 0, 1);
+    f.expect_drop = 1;
+    send_seq(f);
+    wait_drained(200000);
+
+    // Near the boundary: behind a 1,500-byte frame at the window start, with
+    // the MAC taking a beat every clock, about 2,440 ns are left when the
+    // next frame is chosen. A need of 2,380 ns (2,791 bytes) still fits, a
+    // need of 2,520 ns (2,966 bytes) waits for the next window.
+    eth_paced = 0;
+    eth_duty  = 100;
+    for (int k = 0; k < 2; k++) begin
+      frame_c first;
+      frame_c second;
+      longint pos;
+      do begin
+        @(posedge clk);
+        pos = longint'(local_time.ns) - gate_model.cycle_start(longint'(local_time.ns));
+      end while (pos < 4000 || pos > 15000);
+      first  = make_frame(1500, 5, 0, 0);
+      second = make_frame((k == 0) ? 2791 : 2966, 5, 0, 0);
+      send_seq(first);
+      send_seq(second);
+      wait_drained(100000);
+      if ((gate_model.cycle_start(
+              longint'(second.start_local.ns)
+          ) == gate_model.cycle_start(
+              longint'(first.start_local.ns)
+          )) != (k == 0)) begin
+        $display("ERROR: %0d-byte frame behind the first expected %s window seen the other",
+                 second.bytes.size(), (k == 0) ? "the same" : "the next");
+        errors++;
+      end else begin
+        $display("%0d-byte frame left %0d ns into its window", second.bytes.size(),
+                 longint'(second.start_local.ns) - gate_model.cycle_start(
+                 longint'(second.start_local.ns)));
+      end
+    end
+    eth_paced = 1;
+
+    // A held 1,500-byte frame whose S leaves 1,203 ns of the 3 us window
+    // (1,219 ns are needed) must wait for the next window, even though the
+    // window had room when the frame was chosen 160 ns before S
+    begin
+      frame_c held;
+      longint pos;
+      longint open_at;
+      do begin
+        @(posedge clk);
+        pos = longint'(local_time.ns) - gate_model.cycle_start(longint'(local_time.ns));
+      end while (pos < 4000 || pos > 15000);
+      open_at = gate_model.cycle_start(longint'(local_time.ns)) + 20000;
+      held = make_frame(1500, 5, 0, 0);
+      send_hold(held, 64'(open_at + 1797), 200);
+      wait_drained(100000);
+      if (gate_model.cycle_start(longint'(held.start_local.ns)) != open_at + 20000) begin
+        $display("ERROR: held frame start expected in the window at %0d seen %0d", open_at + 20000,
+                 held.start_local.ns);
+        errors++;
+      end
+    end
+
+    // A frame that fits the running list is dropped once a list without
+    // room for it comes into force: queue it while its gate is shut
+    late = make_frame(5000, 6, 0, 0);
+    late.expect_drop = 1;
+    while (((longint'(local_time.ns) - gate_model.cycle_start(
+        longint'(local_time.ns)
+    )) % 20000) > 4000)
+      @(posedge clk);
+    send_seq(late);
+    list_gates[0] = 8'h40;
+    list_iv[0] = 3000;
+    list_gates[1] = 8'h00;
+    list_iv[1] = 17000;
+    load_list(2);
+    base = longint'(local_time.ns) + 5000;
+    change_request(base, 20000, 2, t_req);
+    sw = expected_switch(base, 20000, t_req);
+    await_switch(sw, 20000);
+    gate_model.load(sw, 20000, 2, list_gates, list_iv);
+    f = make_frame(2000, 6, 0, 0);
+    send_seq(f);
+    wait_drained(200000);
+    // A window across the cycle end: class 3 is open for the last 1,500 ns
+    // and the first 2,000 ns, 3,500 ns in all. 4,151 bytes is the longest
+    // frame kept, and it fits only across the cycle boundary.
+    list_gates[0] = 8'h08;
+    list_iv[0] = 2000;
+    list_gates[1] = 8'h00;
+    list_iv[1] = 3000;
+    list_gates[2] = 8'h08;
+    list_iv[2] = 1500;
+    load_list(3);
+    base = longint'(local_time.ns) + 8000;
+    change_request(base, 6500, 3, t_req);
+    sw = expected_switch(base, 6500, t_req);
+    await_switch(sw, 20000);
+    gate_model.load(sw, 6500, 3, list_gates, list_iv);
+    gate_check_after = 0;
+    begin
+      frame_c across;
+      longint pos;
+      do begin
+        @(posedge clk);
+        pos = longint'(local_time.ns) - gate_model.cycle_start(longint'(local_time.ns));
+      end while (pos < 2200 || pos > 4000);
+      across = make_frame(4151, 3, 0, 0);
+      send_seq(across);
+      f = make_frame(4152, 3, 0, 1);
+      f.expect_drop = 1;
+      send_seq(f);
+      wait_drained(100000);
+    end
+    if (discards_seen != 5 || drop_pulses != 5) begin
+      $display("ERROR: drops expected 5 seen %0d discards %0d pulses", discards_seen, drop_pulses);
+      errors++;
+    end
+  endtask
+
+  // Held frames on an idle port with the list off
+  task automatic test_release();
+    eth_duty = 100;
+    for (int i = 0; i < 400; i++) begin
+      frame_c f = make_frame(
+          $urandom_range(
+              60, 1500
+          ),
+          $urandom_range(
+              0, 7
+          ),
+          ($urandom_range(
+              0, 4
+          ) == 0),
+          $urandom_range(
+              0, 1)
+      );
+      longint s = longint'(sched_time.ns) + 600 + $urandom_range(0, 400);
+      // Leave the port idle before S
+      send_hold(f, s, $urandom_range(170, 250));
+      while (!f.done) @(posedge clk);
+      wait_cycles($urandom_range(5, 40));
+    end
+    print_release();
+    if (release_max > 2) begin
+      $display("ERROR: release delay expected <= 2 cycles seen %0d", release_max);
+      errors++;
+    end
+  endtask
+
+  // A best-effort jumbo on the wire when a held frame falls due. The held
+  // frame is requested when 12 beats of the jumbo are left and then needs
+  // at most 21 cycles with 8 cycles of buffer latency, and it never starts
+  // earlier than 2 cycles after the jumbo's last beat.
+  task automatic test_jumbo();
+    frame_c jumbo;
+    frame_c held;
+    longint bound;
+    eth_duty = 45;
+    bufm_ready_pct = 100;
+    for (int r = 0; r < 8; r++) begin
+      jumbo = make_frame(9212, 0, 0, 0);
+      send_seq(jumbo);
+      while (rx_bytes.size() == 0) @(posedge clk);
+      held = make_frame($urandom_range(60, 300), 7, 0, 0);
+      send_hold(held, sched_time.ns + 64'($urandom_range(1000, 3000)), 200);
+      wait_drained(100000);
+      bound = jumbo.left12_cyc + 22;
+      if (bound < jumbo.end_cyc + 2) bound = jumbo.end_cyc + 2;
+      $display(
+          "jumbo %0d: held frame offered %0d cycles after S, %0d after the jumbo's last beat (bound %0d)",
+          r, held.offer_cyc - held.due_cyc, held.offer_cyc - jumbo.end_cyc, bound - jumbo.end_cyc);
+      if (held.offer_cyc > bound || held.offer_cyc <= jumbo.end_cyc) begin
+        $display("ERROR: held frame offer after the jumbo expected (0, %0d] seen %0d",
+                 bound - jumbo.end_cyc, held.offer_cyc - jumbo.end_cyc);
+        errors++;
+      end
+      // A maximum frame at this duty, plus 2 cycles
+      if (held.offer_cyc - held.due_cyc > jumbo.end_cyc - jumbo.start_cyc + 2 + 22) begin
+        $display("ERROR: release delay expected at most one maximum frame seen %0d",
+                 held.offer_cyc - held.due_cyc);
+        errors++;
+      end
+    end
+  endtask
+
+  // Sync correction with random times and a wobbling increment
+  task automatic test_sync();
+    eth_duty = 60;
+    wobble   = 1'b1;
+    for (int i = 0; i < 300; i++) begin
+      frame_c f = make_frame(
+          $urandom_range(60, 200), $urandom_range(0, 7), 1, $urandom_range(0, 1)
+      );
+      // Half the ingress times near local time, half anywhere
+      if (i % 2 == 0) begin
+        f.desc.ingress.ns   = local_time.ns - 64'($urandom_range(0, 1000000));
+        f.desc.ingress.frac = 16'($urandom());
+      end
+      if ($urandom_range(0, 3) == 0) begin
+        send_hold(f, sched_time.ns + 64'($urandom_range(400, 2000)), 200);
+      end else begin
+        send_seq(f);
+      end
+      wait_cycles($urandom_range(1, 60));
+    end
+    wait_drained(200000);
+  endtask
+
+  // Random frames under random backpressure
+  task automatic test_backpressure();
+    int duties[] = '{5, 20, 45, 80, 100};
+    foreach (duties[d]) begin
+      eth_duty = duties[d];
+      traffic(80, 2000, 15, 30);
+    end
+    wait_drained(2000000);
+  endtask
+
+  // Realignment after steps, and a step during the catch-up
+  task automatic test_step();
+    longint t_req;
+    longint sw;
+    longint t0;
+    eth_duty   = 45;
+    eth_paced  = 1;
+    gate_model = new();
+    qbv_ctl.enable <= 1'b1;
+    list_gates[0] = 8'h83;
+    list_iv[0] = 2000;
+    list_gates[1] = 8'h1C;
+    list_iv[1] = 3000;
+    list_gates[2] = 8'hE0;
+    list_iv[2] = 2000;
+    list_gates[3] = 8'hFF;
+    list_iv[3] = 3000;
+    load_list(4);
+    change_request(0, 10000, 4, t_req);
+    sw = expected_switch(0, 10000, t_req);
+    await_switch(sw, 40000);
+    gate_model.load(sw, 10000, 4, list_gates, list_iv);
+    traffic(40, 1500, 10, 60);
+
+    for (int k = 0; k < 6; k++) begin
+      longint size = (k % 2 == 0) ? 100000 + $urandom_range(
+          0, 9999
+      ) : -100000 - $urandom_range(
+          0, 9999
+      );
+      t0 = cyc;
+      do_step(size);
+      if (k >= 4) begin
+        // Another step while the first is being realigned
+        wait_cycles($urandom_range(10, 60));
+        do_step(-size / 3);
+      end
+      while (!u_dut.u_gcl.gcl_settled && cyc < t0 + 2000) @(posedge clk);
+      $display("step %0d: realigned in %0d cycles", k, cyc - t0);
+      if (!u_dut.u_gcl.gcl_settled) begin
+        $display("ERROR: realignment within 2000 cycles expected seen none");
+        errors++;
+      end
+      wait_cycles(20);
+      begin
+        longint seen = longint'(u_dut.u_gcl.cycle_start_q);
+        longint pos = longint'(local_time.ns) - seen;
+        if (((seen - sw) % 10000) != 0 || pos < 0 || pos >= 10000 + 16) begin
+          $display("ERROR: cycle start after step expected %0d seen %0d", gate_model.cycle_start(
+                   longint'(local_time.ns)), seen);
+          errors++;
+        end
+      end
+      traffic(30, 1500, 10, 60);
+    end
+    wait_drained(400000);
+  endtask
+
+  // Reset in mid-frame, then an offer in the first cycle after reset
+  task automatic test_reset();
+    frame_c f;
+    int     lost;
+    eth_duty = 40;
+    for (int r = 0; r < 3; r++) begin
+      traffic(20, 3000, 20, 20);
+      while (rx_bytes.size() < 100) @(posedge clk);
+      // Everything in flight is lost with the reset
+      rst_n = 1'b0;
+      seq_queue.delete();
+      hold_queue.delete();
+      gated_pending.delete();
+      lost = 0;
+      foreach (frames[i])
+      if (!frames[i].done) begin
+        frames[i].done = 1'b1;
+        release_cell(frames[i]);
+        lost++;
+      end
+      outstanding = 0;
+      $display("reset %0d: %0d frames in flight lost", r, lost);
+      repeat (3) @(posedge clk);
+      f = make_frame(200, 4, 0, 0);
+      send_seq(f);
+      rst_n = 1'b1;
+      while (!init_done) @(posedge clk);
+      repeat (20) @(posedge clk);
+      resets++;
+      if (closing_count != resets) begin
+        $display("ERROR: closing beats expected %0d seen %0d", resets, closing_count);
+        errors++;
+      end
+      wait_drained(50000);
+    end
+  endtask
+
+  // A pending change redone when its entries are written, and a step
+  // while a change is pending
+  task automatic test_pending();
+    longint t_req;
+    longint t_step;
+    longint sw;
+    longint base;
+    longint lo;
+    eth_duty   = 45;
+    eth_paced  = 1;
+    gate_model = new();
+    qbv_ctl.enable <= 1'b1;
+    list_gates[0] = 8'hF0;
+    list_iv[0] = 2000;
+    list_gates[1] = 8'h0F;
+    list_iv[1] = 2000;
+    load_list(2);
+    base = longint'(local_time.ns) + 30000;
+    change_request(base, 4000, 2, t_req);
+    // Rewrite the pending list before it comes into force
+    wait_cycles(200);
+    list_gates[0] = 8'h3C;
+    list_iv[0] = 1000;
+    list_gates[1] = 8'hC3;
+    list_iv[1] = 3000;
+    load_list(2);
+    await_switch(base, 20000);
+    gate_model.load(base, 4000, 2, list_gates, list_iv);
+    traffic(60, 1000, 10, 40);
+    wait_drained(200000);
+
+    // A step past a pending base moves the switch to a later cycle start
+    list_gates[0] = 8'hFF;
+    list_iv[0] = 3000;
+    list_gates[1] = 8'h55;
+    list_iv[1] = 3000;
+    load_list(2);
+    base = longint'(local_time.ns) + 40000;
+    change_request(base, 6000, 2, t_req);
+    wait_cycles(500);
+    do_step(100000);
+    t_step = longint'(local_time.ns);
+    while (!qbv_switched && cyc < 2000000) @(posedge clk);
+    sw = longint'(local_time.ns);
+    // The instant is recomputed once the running cycle is realigned, from
+    // local time between the step and about 80 clocks (222 ns) later
+    begin
+      longint first_lo = expected_switch(base, 6000, t_step - 8);
+      longint first_hi = expected_switch(base, 6000, t_step + 250);
+      if (sw < first_lo || sw > first_hi + 14) begin
+        $display("ERROR: switch after step expected at %0d seen %0d", first_hi, sw);
+        errors++;
+      end else begin
+        $display("switch after step at %0d, cycle start %0d", sw, first_hi);
+      end
+    end
+    gate_model.load(longint'(u_dut.u_gcl.cycle_start_q), 6000, 2, list_gates, list_iv);
+    if (((longint'(u_dut.u_gcl.cycle_start_q) - base) % 6000) != 0) begin
+      $display("ERROR: cycle start expected base plus whole cycles seen %0d",
+               u_dut.u_gcl.cycle_start_q);
+      errors++;
+    end
+    traffic(60, 1000, 10, 40);
+    wait_drained(200000);
+
+    // A step while the instant of a request with a past base is computed
+    list_gates[0] = 8'h0F;
+    list_iv[0] = 2500;
+    list_gates[1] = 8'hF0;
+    list_iv[1] = 2500;
+    load_list(2);
+    change_request(0, 5000, 2, t_req);
+    wait_cycles(20);
+    do_step(-50000);
+    t_step = longint'(local_time.ns);
+    while (!qbv_switched && cyc < 4000000) @(posedge clk);
+    sw = longint'(local_time.ns);
+    begin
+      longint first_lo = expected_switch(0, 5000, t_step - 8);
+      longint first_hi = expected_switch(0, 5000, t_step + 250);
+      if (sw < first_lo || sw > first_hi + 14) begin
+        $display("ERROR: switch after a step during its computation expected at %0d seen %0d",
+                 first_hi, sw);
+        errors++;
+      end else begin
+        $display("switch after a step during its computation at %0d", sw);
+      end
+    end
+    gate_model.load(longint'(u_dut.u_gcl.cycle_start_q), 5000, 2, list_gates, list_iv);
+    gate_check_after = longint'(local_time.ns) + 100;
+    traffic(60, 1000, 10, 40);
+    wait_drained(200000);
+  endtask
+
+  // Minimum frames back to back with the slowest buffer: 10 Gb/s needs one
+  // 60-byte frame (84 bytes on the wire) every 24.2 clocks
+  task automatic test_rate();
+    frame_c first;
+    frame_c last;
+    real    per_frame;
+    eth_duty       = 100;
+    bufm_lat_min   = 8;
+    bufm_ready_pct = 100;
+    for (int i = 0; i < 300; i++) begin
+      last = make_frame(60, $urandom_range(0, 7), 0, 0);
+      if (i == 0) first = last;
+      send_seq(last);
+    end
+    wait_drained(100000);
+    per_frame = real'(last.end_cyc - first.start_cyc + 1) / 300.0;
+    $display("minimum frames: %0.2f clocks per frame with 8 clocks of buffer latency", per_frame);
+    if (per_frame > 24.2) begin
+      $display("ERROR: clocks per 60-byte frame expected <= 24.2 seen %0.2f", per_frame);
+      errors++;
+    end
+  endtask
+
+  // Start-up: the closing beat, then ordinary frames
+  task automatic test_startup();
+    eth_duty = 70;
+    for (int i = 0; i < 10; i++) send_seq(make_frame($urandom_range(60, 600), 3, 0, 0));
+    wait_drained(20000);
+  endtask
+
+  // ------------------------------------------------------------------
+  // Main
+  // ------------------------------------------------------------------
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "startup";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 3000000;
+    process::self().srandom(seed);
+    void'($urandom(seed));
+    errors            = 0;
+    cyc               = 0;
+    next_id           = 1;
+    feed_gap_pct      = 0;
+    eth_duty          = 100;
+    release_max       = 0;
+    latency_now       = $urandom();
+    csr_egate_latency = latency_now;
+    for (int i = 0; i < Cells; i++) free_cells.push_back(i);
+    time_acc_q  = '0;
+    sched_off_q = '0;
+    incr_q      = IncrNominal;
+    set_time(64'd1_700_000_000_000_000_000 + 64'($urandom()));
+
+    reset_dut();
+
+    unique case (test_name)
+      "startup":      test_startup();
+      "priority":     test_priority();
+      "gates":        test_gates();
+      "guard":        test_guard();
+      "release":      test_release();
+      "jumbo":        test_jumbo();
+      "sync":         test_sync();
+      "backpressure": test_backpressure();
+      "step":         test_step();
+      "reset":        test_reset();
+      "pending":      test_pending();
+      "rate":         test_rate();
+      default: begin
+        $display("ERROR: test name expected a known test seen %s", test_name);
+        errors++;
+      end
+    endcase
+
+    wait_cycles(50);
+    if (sent_pulses != frames_out) begin
+      $display("ERROR: sent pulses expected %0d seen %0d", frames_out, sent_pulses);
+      errors++;
+    end
+    if (closing_count != resets) begin
+      $display("ERROR: closing beats expected %0d seen %0d", resets, closing_count);
+      errors++;
+    end
+    $display("%s: %0d frames sent, %0d dropped, %0d gate checks, %0d cycles", test_name,
+             frames_out, drop_pulses, gate_checked, cyc);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("FAIL: %0d errors", errors);
+    $finish;
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    if (cyc > max_cycles) begin
+      $display("FAIL: watchdog at %0d cycles", cyc);
+      $finish;
+    end
+  end
+
+endmodule
