@@ -1,0 +1,466 @@
+abt_hold
+========
+
+abt_hold keeps the scheduled frames of the radio-to-Ethernet path until
+their release time and then hands them to egate. A frame arrives from seq as
+a descriptor. Its release time is R = ingress + BRIDGE_DELAY, and hold turns
+it into schedule time, S = R + offset(R), where the offset is the schedule
+offset that tbase keeps for backward steps. After the drop policies the
+frame is placed in a timing wheel of 256 ns slots. Each slot is a linked
+list in RAM. A loader runs one slot ahead of schedule time and moves the
+next slot's list into a 16-entry sorter kept in exact time order, and the
+sorter head goes to egate once its S is within the egress lead time.
+
+A short example, with BRIDGE_DELAY 300 µs and the offset 0. A frame stamped
+at 1,000.1 µs has R = S = 1,300.1 µs, which falls in slot 5,078
+(1,300,100 / 256, rounded down). The frame is appended to that slot's list.
+When schedule time enters slot 5,077 the loader walks slot 5,078 into the
+sorter, and at 1,299.972 µs (S less the 128 ns lead time) the frame leaves
+for egate, which starts it at S.
+
+Structure
+---------
+
+::
+
+   seq_hold_* --> admission -------------------> list engine ------------> sorter ----> release ---> hold_egate_*
+                  R, offset records, S           one arbiter:              16 x         due test,
+                  too early, late                 admit (list or sorter)   (key, head)  info RAM,
+                      |                           load slot, walk list                  out FIFO
+                      |                           slot table, next RAM
+                      +---- drops ----> free FIFO <---- overflow ------------+
+                                           |
+                                   hold_bufm_free_*, hold_csr_drop_*
+
+The unit is split into admission (``abt_hold_admit``), the list engine with
+the slot table, the next-pointer RAM and the loader (``abt_hold_list``), the
+sorter (``abt_hold_sorter``) and the release stage with the info RAM
+(``abt_hold_release``). ``abt_hold_add`` is an 80-bit adder in three 32-bit
+stages and ``abt_hold_cmp`` a wrap-safe 80-bit compare in two stages. The top
+module ``abt_hold`` samples time and holds the free-port FIFO.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 64
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``NumSlots``
+     - param
+     - Wheel slots, 2,048 in the block (524 µs) and 8 in the proof. A power of two.
+   * - ``NumSorterEntries``
+     - param
+     - Sorter entries, 16 in the block and 4 in the proof.
+   * - ``NumCells``
+     - param
+     - Cells of the buffer, 2,048 in the block and 16 in the proof. Head cells
+       index the next-pointer and info RAMs through their low bits.
+   * - ``init_done``
+     - out
+     - High once the slot table has been cleared (``NumSlots`` cycles after
+       reset), and high until the next reset.
+   * - ``csr_hold_cfg``
+     - in
+     - ``bridge_delay``, ``max_hold``, ``late_tolerance`` (ns) and
+       ``slot_limit``. Software sets them before traffic. ``slot_limit`` must
+       be at most half the sorter, and ``max_hold + late_tolerance`` at most
+       the horizon less two slots (523,776 ns in the block).
+   * - ``tbase_sched_time``, ``tbase_sched_offset``, ``tbase_step``
+     - in
+     - Schedule time, schedule offset and step events from tbase.
+   * - ``seq_hold_*``
+     - in/out
+     - Frames from seq. Ready is low until ``init_done`` and otherwise only
+       during the short stalls listed under latency.
+   * - ``hold_egate_*``
+     - out/in
+     - Frames to egate with ``hold_egate_sched`` = S. The descriptor carries
+       head, tail, len, tclass and flags. Stream, seq and ingress are zero,
+       because egate reads them from bufm.
+   * - ``hold_bufm_free_*``
+     - out/in
+     - Return of dropped frames, {head, tail, abt_cells(len), tclass}.
+   * - ``hold_csr_drop_valid``, ``hold_csr_drop_reason``
+     - out
+     - One pulse per dropped frame, ``DropTooEarly``, ``DropLate`` or
+       ``DropOverflow``.
+   * - ``hold_csr_late_release``
+     - out
+     - One pulse per frame admitted with S already past (within the late
+       tolerance). Such a frame is released at once, in order.
+
+Admission
+---------
+
+Admission is a pipeline. R is formed in three stages, then the frame enters
+the offset stage, where R is compared with the boundary records and with the
+largest admitted R. A frame enters the offset stage only when the stage is
+empty, so each frame sees the records and the largest R left by the frame
+before it, and admission accepts at most one frame every two cycles. S is
+formed in three more stages, and the late test closes the pipeline. Frames
+leave it in order, either to the list engine or to the free FIFO.
+
+The policies are applied in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - Case
+     - Test
+     - Action
+   * - too early
+     - S is more than ``max_hold`` beyond schedule time
+     - drop, ``DropTooEarly``
+   * - late
+     - S is behind schedule time by more than ``late_tolerance``, or R is at
+       or below the floor (see below)
+     - drop, ``DropLate``
+   * - overflow
+     - the frame's slot already holds ``slot_limit`` frames
+     - drop, ``DropOverflow``
+   * - normal
+     - otherwise, even when S is already past
+     - insert by slot; a past S pulses ``hold_csr_late_release``
+
+Only a frame whose R is above every admitted R can be too early, because
+every lower R has an offset no larger than the one that admitted that R.
+The too-early test is therefore made in the offset stage, as R against local
+time + ``max_hold``, and only a frame that passes it may raise the largest
+admitted R. The late test is made six stages later against schedule time.
+The slot count of the overflow test counts every frame admitted to the slot
+in this turn of the wheel, including those that have already left.
+
+Offset records
+--------------
+
+The offset of a frame is chosen by its release time, not by its arrival.
+On each backward step hold records a boundary, the largest R admitted so
+far, together with the offset that was in force before the step. A frame
+with R at or below a boundary uses the old offset of the oldest record that
+covers it, and a frame above every boundary uses the current offset. Because
+boundaries and offsets both grow from record to record, offset(R) never
+decreases as R grows, and neither does S.
+
+A record is retired once schedule time has passed its boundary plus the
+next newer offset plus ``late_tolerance``. From then on any frame at or below
+the boundary is late whether or not the record is there, because without the
+record it would get the next newer offset. Retiring a few cycles after that
+instant, as the pipelined compare does, changes nothing, except for a frame
+whose R equals the boundary exactly. The next newer offset of a record is the offset in force
+just after its own step, so its retire time is fixed when it is made.
+
+An example with ``late_tolerance`` 10 µs. The offset is 0, schedule time is
+1,000 µs and the largest admitted R is 1,200 µs. A step of -100 µs records
+boundary 1,200 µs with offset 0, and the offset becomes 100 µs. Frame X with
+R 1,195 µs leaves at 1,195 µs. At schedule time 1,211 µs frame Y of the same
+stream arrives with R 1,190 µs. The record is still live (it retires at
+1,310 µs), so Y gets S = 1,190 µs and is dropped as late. Had the record been
+retired at its boundary plus its own offset plus the tolerance (1,210 µs), Y
+would have got S = 1,290 µs and left after X.
+
+Hold keeps two records. A third backward step while both are live turns
+the oldest record into a floor: frames with R at or below the floor's
+boundary are dropped as late, and the two newer records and the new one
+cover the rest. In effect offset(R) becomes minus infinity below the floor,
+so it stays monotonic. The floor keeps the retire time of the record it came
+from and retires by the same rule. A further step moves the floor up to the
+next oldest record.
+
+Two refinements keep records from being used up. A backward step that comes
+when no frame has raised the largest R since the last step adds no record.
+It only moves the newest record's retire time to the new offset. A step
+that comes before the previous one has been applied is merged with it. A
+step is applied when no frame is in the offset stage, and its retire time is
+ready seven cycles later. A step that comes in those seven cycles waits for
+them. Frames in later stages already carry their
+offset, and the boundary includes them.
+
+Wheel and loader
+----------------
+
+The wheel has ``NumSlots`` slots of 256 ns. A slot is numbered absolutely
+by ``S[ns] >> 8`` modulo eight turns of the wheel (14 bits in the block),
+and its entry in the slot table is indexed by the low bits. An entry holds
+valid, turn (the three high bits of the slot number), loaded, count, head,
+tail and the offset of the head within the slot, 39 bits in all, one
+2048x39 macro. The next-pointer RAM is indexed by head cell and holds the
+next frame's head and its offset within the slot. The info RAM, also
+indexed by head cell, holds S, tail, len, tclass and flags for the release.
+An entry whose turn differs from the slot's is treated as empty, so entries
+need no clearing between turns.
+
+The list engine serializes every operation on the slot table and the next
+RAM through one arbiter, alternating between the loader and the admission
+when both wait. An admission reads the slot entry and in the next cycle
+drops the frame (overflow), appends it to the slot's list, or, when the
+loader has already passed the slot, inserts it straight into the sorter and
+counts it. A load reads the entry, marks it loaded and then walks the list
+into the sorter, one frame a cycle. Because the two never interleave, an
+insert and a load of the same slot always see each other's result.
+
+The loader loads slot k while slot k-1 is current, so a slot is in the
+sorter at least half a slot before its first frame is due. After a forward
+step it walks every skipped slot, one after the other, and frames of a
+skipped slot join the sorter in the walk, so that a late frame that arrives
+during the walk cannot overtake an earlier frame in a slot not yet walked.
+A frame whose slot the loader has not reached goes into the slot's list
+even when its S is past. A frame whose slot lies a turn or more ahead of
+the loader waits in admission until the walk has moved on.
+
+If the loader is more than a turn behind, or a forward step of two turns or
+more arrives, the loader sweeps the whole wheel once, loading every list in
+slot order and invalidating every entry, and then restarts at the current
+slot. Admission holds new frames back during the sweep. After a step of two
+turns or more every frame still held is due, and sorter keys may alias, so
+the sorter is then drained with every entry treated as due, and admission
+resumes once it is empty.
+
+Sorter
+------
+
+The sorter keeps up to ``NumSorterEntries`` pairs of key and head cell in
+ascending key order. An insert compares the new key with every entry in
+parallel, and the entries at or after the insert position shift up by one.
+A removal of the head and an insert can happen in the same cycle. Equal keys
+leave in the order they were inserted.
+
+The key is the low ``log2(NumSlots) + 11`` bits of S in nanoseconds, 22 bits
+in the block, and two keys compare by the sign of their difference. This is
+exact while all live keys lie within 2^21 ns (four turns). Live keys run from
+the oldest frame not yet handed to egate, at most ``late_tolerance`` plus a
+few cycles behind schedule time, to the slot after the current one, or after
+a walk to at most a turn ahead of the oldest. That is under two turns, given
+``max_hold + late_tolerance`` within the horizon less two slots and an egate
+that never holds the head for as long as a turn (524 µs). Steps of two turns
+or more go through the drain described above. The key drops the
+16 fraction bits of S, so frames within the same nanosecond leave in the
+order they were inserted.
+
+The loader and the direct inserts wait while the sorter is full. Because a
+slot holds at most ``slot_limit`` frames, at most half the sorter, and only
+the current and the next slot can hold frames that are not due, a walk that
+finds the sorter full always finds a due head, and the wait ends as soon as
+egate takes a frame. The bound checker asserts this.
+
+Release
+-------
+
+The sorter head leaves when its key is below schedule time plus the egress
+lead time, 128 ns (half a slot), compared in whole nanoseconds, so a frame
+never reaches egate before S less the lead time. Its fields are read from
+the info RAM and the descriptor enters a four-entry FIFO toward egate, so
+egate can stall hold at any time. While a slot list is being walked, only frames of
+earlier slots may leave, because a later frame of that list can still have a
+smaller S than the head. The info RAM has one port. The admission write
+takes precedence, and the head waits one cycle, which keeps the due test out
+of the admission pipeline's stall path.
+
+Latency
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Path
+     - Cycles
+   * - ``seq_hold`` handshake to the frame in a slot list or the sorter,
+       uncontended
+     - 11
+   * - Admission rate
+     - one frame every 2 cycles, a 2-frame input FIFO
+   * - Due (S - 128 ns) to ``hold_egate_valid``, head of the sorter
+     - 3 (the time sample and the due test are registered)
+   * - Load of a slot of n frames
+     - 3 + n
+   * - Walk after a forward step
+     - 3 cycles a slot + 1 a frame, alternating with admissions (2 cycles each)
+   * - Sweep of the wheel
+     - 3 cycles a slot + 1 a frame, ``NumSlots`` slots
+   * - Init after reset
+     - ``NumSlots``
+
+Egate therefore receives a frame about 120 ns before S when the frame was
+in the wheel before its slot was loaded. A frame admitted late (S past)
+reaches egate 12 to 28 cycles after its handshake with seq, depending on the
+list operations ahead of it.
+
+Meeting points
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests that meet
+     - Outcome
+   * - Insert into the slot being loaded
+     - The arbiter orders them. An insert granted first is in the list the
+       load walks. An insert granted after the load finds the entry loaded
+       and goes straight into the sorter.
+   * - Insert and load requested in the same cycle
+     - The one that did not go last goes first.
+   * - Release and walk in the same cycle
+     - The head leaves only if its slot is before the slot being walked.
+   * - Release and insert in the sorter in the same cycle
+     - Both happen. The head removed is the one before the insert, even if
+       the new key is smaller.
+   * - Release read and admission write of the info RAM
+     - The write goes first and the release waits one cycle.
+   * - Overflow drop and admission drop into the free FIFO
+     - The overflow drop goes first.
+   * - Forward step during a walk
+     - The walk continues to the new current slot. If it then lags by more
+       than a turn, it becomes a sweep.
+   * - Forward step of two turns or more
+     - Sweep and drain. A frame already past the policies goes ahead of the
+       sweep if its slot is in range, and otherwise into the sorter during the
+       drain. Later frames wait until the sorter is empty.
+   * - Backward step with frames in admission
+     - Applied when the offset stage is empty. Frames behind it see the new
+       record, and frames ahead of it count in its boundary.
+   * - Backward step during another one
+     - Merged, the record keeps the first old offset.
+   * - Third backward step with two records live
+     - The oldest record becomes the floor.
+
+Protocol model
+--------------
+
+``dv/model/hold_pipeline.m`` models the pipeline cycle by cycle: admission
+with the offset records and the policies, the arbiter, admit and load
+operations with their RAM read cycle, the walk one frame a cycle, the sweep
+and drain, the sorter and the release. Time runs in half slots, and one
+cycle may advance it by a half slot, a forward step of 3 half slots or of
+two turns, or make a backward step of one half slot. Egate is ready or not
+in every cycle. It checks that a frame is in exactly one place (ownership
+and list counts), that a released frame has no smaller S anywhere in the
+wheel, that a sweep and drain hold only due frames, that S is monotonic in R over all admitted frames,
+that the sorter stays ordered and never overflows, and deadlock (a state in
+which no rule changes anything). A finished run restarts, so that only a
+stuck state stutters.
+
+It runs with 4 slots, a 4-entry sorter, ``slot_limit`` 1, 2 frames, one
+forward step and up to three backward steps: 5,973,270 states in 212 s on an
+idle machine (272 s on a loaded one), no error. The same model with 3 frames did not finish within five
+minutes, so it leaves out the sorter filling up, more than two frames in one
+slot, and frames overtaking each other three at a time. It uses absolute
+time, so key and slot aliasing are left to the proofs and the tests, as are
+the fraction bits, the lead time (zero in the model), the info RAM and the
+free port. Time may advance a half slot per cycle, far faster than in the
+chip, which stresses the loader.
+
+The modeller had to decide the following, each found as a counterexample
+and covered by the ``hold_counterexamples`` test:
+
+* A slot list is in arrival order, not S order. When a slot is walked after
+  it is already due, the first frame walked could leave before a later frame
+  of the same list with a smaller S. While a list is walked, only frames of
+  earlier slots leave.
+* A frame that passed the policies just before a large forward step found,
+  after the sweep, that its slot entry had been invalidated. It goes ahead
+  of the sweep when its slot is in range, and otherwise into the sorter in
+  the drain. A slot entry that is not live counts from zero.
+* Making that frame wait for the sweep while the sweep waited for the frame
+  deadlocked. The frame waits only if it can go ahead; otherwise the sweep
+  goes first.
+* A sweep started because the loader lagged by more than a turn also swept
+  frames that were not yet due. Only a step of two turns or more drains the
+  sorter as all due, and a lag sweep keeps the normal due test.
+* An operation granted in the cycle a sweep starts finishes as a normal
+  operation, and only sweep loads count toward the turn.
+
+Proofs
+------
+
+``dv/formal/hold/abt_hold.sby`` runs SymbiYosys at 8 slots, a 4-entry sorter
+and 16 cells, with ``slot_limit`` 2, ``max_hold`` 1,000 ns,
+``late_tolerance`` 400 ns and any start time and offset, so the nanosecond
+field may wrap. Time advances 0 to 31 ns a cycle, and a step of up to
+8,191 ns may come every 32 cycles. Egate is always ready and the free port
+is free. The harness ``abt_hold_formal`` checks at the ports that every frame
+leaves exactly once, to egate or to the free port, and that no frame reaches
+egate before S less the lead time. The checker bound into the unit checks
+that a released head has no smaller key than any frame in a slot list, that
+the sorter is in order and never takes an insert when full, and that a due
+head leaves within 6 cycles. Task ``order`` has forward steps only, and task
+``steps`` adds backward steps. Both are bounded model checks with smtbmc
+and bitwuzla to a depth of 28 cycles (about a minute each; step 28 did not
+finish within nine minutes), which covers reset, the 8-cycle slot
+table init, about 11 cycles of admission and the first releases. The same
+properties are written as concurrent assertions in
+``dv/checkers/abt_hold_checker.sv`` and run in every unit test.
+
+The proof found one fault, since fixed. The due test once compared whole
+nanoseconds with "at or below", so with schedule time standing still a
+frame could reach egate up to 1 ns before S less the lead time. The test is
+now "below".
+
+The proofs are bounded and leave out the offset records' values (the tests
+check every S against the reference model), the eventual release of a frame
+held longer than the proof depth, egate backpressure, and everything past
+28 cycles, such as a full turn of the wheel or a sweep.
+
+Verification results
+--------------------
+
+The unit testbench ``dv/unit/hold/tb_hold.sv`` has its own model of the
+policies, the offset records and the slot counts, written from this
+section. It checks every frame's fate, drop reason, free request and S,
+checks that no frame reaches egate before S less the lead time or after a
+frame held earlier with a smaller S, and measures the wait from due (or from
+admission, for a late frame) to egate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Content
+   * - ``hold_random``
+     - 3,000 frames, all policies, ``slot_limit`` 4
+   * - ``hold_backpressure``
+     - egate ready 15% of cycles
+   * - ``hold_sorter_full``
+     - eight frames in each of two neighbouring slots, ``slot_limit`` 8
+   * - ``hold_forward_step``
+     - steps of 100 µs and 300 µs with frames held and arriving
+   * - ``hold_backward_step``
+     - three steps of -100 µs with frames on both sides of the boundary
+   * - ``hold_record_case``
+     - the example above, then three backward steps with two records live
+   * - ``hold_wrap``
+     - schedule time 400 µs before the wrap of the nanosecond field
+   * - ``hold_counterexamples``
+     - the model's counterexamples
+   * - ``hold_reset``
+     - reset in mid-traffic, a frame offered in the first cycle of
+       ``init_done``
+
+Measured with the seeds of ``dv/unit/hold/tests.list``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Figure
+     - Value
+   * - Longest wait from due (or from admission, for a late frame) to
+       egate, egate always ready
+     - 28 cycles (bound checked: 48)
+   * - Earliest release
+     - never before S less 128 ns (checked on every frame)
+   * - Last frame held across a forward step of three turns (a sweep), frames
+       held up to 100 µs ahead
+     - 1,201 cycles after the step
+   * - Last frame held across a 300 µs forward step
+     - 3,242 cycles after the step
+
+The model decides a frame's fate at its handshake, and the unit decides it
+a few cycles later, so the tests keep steps 40 cycles clear of frames in
+admission and keep release times 500 ns clear of the policy thresholds.

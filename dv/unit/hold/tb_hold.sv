@@ -1,0 +1,746 @@
+// Unit testbench of abt_hold with its own reference model of the policies,
+// the offset records and the release order
+module tb_hold;
+  import abt_pkg::*;
+
+  localparam int unsigned NumSlots = 2048;
+  localparam int unsigned NumSorterEntries = 16;
+  localparam int unsigned NumCells = 2048;
+  localparam int unsigned LeadNs = 128;
+  localparam int unsigned WaitBound = 48;  // cycles from due (or admission) to egate
+  localparam int unsigned Watchdog = 2_000_000;
+  localparam logic [79:0] Increment = {64'd2, 16'd50972};  // 2.7778 ns a cycle
+
+  logic          clk;
+  logic          rst_n;
+  logic          init_done;
+  abt_hold_cfg_t cfg;
+  abt_time_t     sched_time;
+  abt_offset_t   sched_offset;
+  abt_step_t     step;
+  logic          in_valid;
+  logic          in_ready;
+  abt_desc_t     in_desc;
+  logic          out_valid;
+  logic          out_ready;
+  abt_desc_t     out_desc;
+  abt_time_t     out_sched;
+  logic          free_valid;
+  logic          free_ready;
+  abt_free_t     free_out;
+  logic          drop_valid;
+  abt_drop_e     drop_reason;
+  logic          late_release;
+
+  abt_hold #(
+      .NumSlots        (NumSlots),
+      .NumSorterEntries(NumSorterEntries)
+  ) dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .init_done            (init_done),
+      .csr_hold_cfg         (cfg),
+      .tbase_sched_time     (sched_time),
+      .tbase_sched_offset   (sched_offset),
+      .tbase_step           (step),
+      .seq_hold_valid       (in_valid),
+      .seq_hold_ready       (in_ready),
+      .seq_hold_desc        (in_desc),
+      .hold_egate_valid     (out_valid),
+      .hold_egate_ready     (out_ready),
+      .hold_egate_desc      (out_desc),
+      .hold_egate_sched     (out_sched),
+      .hold_bufm_free_valid (free_valid),
+      .hold_bufm_free_ready (free_ready),
+      .hold_bufm_free       (free_out),
+      .hold_csr_drop_valid  (drop_valid),
+      .hold_csr_drop_reason (drop_reason),
+      .hold_csr_late_release(late_release)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // ---------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------
+  typedef enum int {
+    FateHeld,
+    FateEarly,
+    FateLate,
+    FateOverflow
+  } fate_e;
+
+  typedef struct {
+    abt_desc_t   desc;
+    logic [79:0] release_time;
+    logic [79:0] sched;
+    fate_e       fate;
+    longint      accept_cycle;
+    bit          past;
+    bit          stepped;
+  } frame_t;
+
+  typedef struct {
+    logic [79:0] boundary;
+    logic [79:0] offset;
+    logic [79:0] retire_time;
+  } record_t;
+
+  frame_t             frames               [int];  // by head cell
+  record_t            records              [         $];
+  bit                 floor_valid;
+  record_t            floor_record;
+  logic        [79:0] model_offset;
+  logic        [79:0] max_release;
+  bit                 max_valid;
+  bit                 max_new;
+  int                 slot_count           [longint];
+  int                 expect_drops         [abt_drop_e];
+  int                 seen_drops           [abt_drop_e];
+  abt_drop_e          pulse_queue          [         $];
+  int                 expect_late_releases;
+  int                 seen_late_releases;
+  int                 released;
+  int                 errors;
+  longint             cycle;
+  int                 max_wait;
+  longint             handshakes           [         $];
+  longint             step_cycle;
+  longint             walk_drain;
+  int                 head_busy            [  NumCells];
+  int unsigned        seed;
+
+  function automatic logic [79:0] ns80(longint unsigned ns);
+    return {ns[63:0], 16'd0};
+  endfunction
+
+  // a before b, modulo 2^80
+  function automatic bit earlier(logic [79:0] a, logic [79:0] b);
+    logic [79:0] difference;
+    difference = a - b;
+    return difference[79];
+  endfunction
+
+  // Backward step of the given magnitude
+  function automatic void model_back_step(logic [79:0] magnitude);
+    logic [79:0] new_offset;
+    new_offset = model_offset + magnitude;
+    if (max_valid) begin
+      if (!max_new && records.size() != 0) begin
+        records[records.size()-1].retire_time =
+            records[records.size()-1].boundary + new_offset + ns80(cfg.late_tolerance);
+      end else begin
+        record_t fresh;
+        fresh.boundary    = max_release;
+        fresh.offset      = model_offset;
+        fresh.retire_time = max_release + new_offset + ns80(cfg.late_tolerance);
+        if (records.size() == 2) begin
+          floor_valid  = 1'b1;
+          floor_record = records.pop_front();
+        end
+        records.push_back(fresh);
+      end
+    end
+    max_new      = 1'b0;
+    model_offset = new_offset;
+  endfunction
+
+  function automatic void model_retire(logic [79:0] now);
+    if (floor_valid && earlier(floor_record.retire_time, now)) floor_valid = 1'b0;
+    if (records.size() != 0 && earlier(records[0].retire_time, now)) void'(records.pop_front());
+  endfunction
+
+  // Fate of a frame accepted at schedule time now
+  function automatic void model_admit(abt_desc_t desc, logic [79:0] now);
+    frame_t        frame;
+    logic   [79:0] release_time;
+    logic   [79:0] offset;
+    longint        slot;
+    release_time = desc.ingress + ns80(cfg.bridge_delay);
+    frame.desc = desc;
+    frame.release_time = release_time;
+    frame.accept_cycle = cycle;
+    // Frames admitted while the wheel is walked may wait for the walk
+    frame.stepped = (step_cycle >= 0) && (cycle - step_cycle < 8000);
+    frame.past = 1'b0;
+    frame.sched = '0;
+    if (floor_valid && !earlier(floor_record.boundary, release_time)) begin
+      frame.fate = FateLate;
+    end else begin
+      offset = model_offset;
+      for (int i = records.size() - 1; i >= 0; i--) begin
+        if (!earlier(records[i].boundary, release_time)) offset = records[i].offset;
+      end
+      frame.sched = release_time + offset;
+      if (earlier(now + ns80(cfg.max_hold), frame.sched)) begin
+        frame.fate = FateEarly;
+      end else if (earlier(frame.sched + ns80(cfg.late_tolerance), now)) begin
+        frame.fate = FateLate;
+      end else begin
+        slot = longint'(frame.sched[79:24]);
+        if (!max_valid || earlier(max_release, release_time)) begin
+          max_release = release_time;
+          max_valid   = 1'b1;
+          max_new     = 1'b1;
+        end
+        if (slot_count.exists(slot) && slot_count[slot] >= int'(cfg.slot_limit)) begin
+          frame.fate = FateOverflow;
+        end else begin
+          slot_count[slot] = slot_count.exists(slot) ? slot_count[slot] + 1 : 1;
+          frame.fate = FateHeld;
+          frame.past = earlier(frame.sched, now);
+          if (frame.past) expect_late_releases++;
+        end
+      end
+    end
+    case (frame.fate)
+      FateEarly:    expect_drops[DropTooEarly]++;
+      FateLate:     expect_drops[DropLate]++;
+      FateOverflow: expect_drops[DropOverflow]++;
+      default:      ;
+    endcase
+    frames[int'(desc.head)] = frame;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Time source
+  // ---------------------------------------------------------------------
+  logic [79:0] forward_request;
+  logic [79:0] backward_request;
+
+  always @(posedge clk) begin
+    step.valid <= 1'b0;
+    step.size  <= '0;
+    if (forward_request != 0) begin
+      sched_time <= sched_time + Increment + forward_request;
+      step.valid <= 1'b1;
+      step.size  <= forward_request;
+      foreach (frames[h]) frames[h].stepped = 1'b1;
+      step_cycle = cycle;
+      forward_request <= '0;
+    end else if (backward_request != 0) begin
+      sched_time   <= sched_time + Increment;
+      sched_offset <= sched_offset + backward_request;
+      step.valid   <= 1'b1;
+      step.size    <= -backward_request;
+      model_back_step(backward_request);
+      backward_request <= '0;
+    end else begin
+      sched_time <= sched_time + Increment;
+    end
+    model_retire(sched_time + Increment);
+  end
+
+  function automatic logic [79:0] local_now();
+    return sched_time - sched_offset;
+  endfunction
+
+  // The model decides a frame's fate when it is accepted, so steps keep
+  // clear of the admission pipeline
+  task automatic forward_step(longint unsigned ns);
+    repeat (40) @(posedge clk);
+    forward_request = ns80(ns);
+    @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  task automatic backward_step(longint unsigned ns);
+    repeat (40) @(posedge clk);
+    backward_request = ns80(ns);
+    @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Drivers and monitors
+  // ---------------------------------------------------------------------
+  int ready_percent;
+  bit debug = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    out_ready <= ($urandom_range(99) < ready_percent);
+    free_ready <= ($urandom_range(99) < 70);
+    if (cycle > Watchdog) begin
+      $display("ERROR: watchdog expected completion before %0d cycles seen timeout", Watchdog);
+      $finish;
+    end
+  end
+
+  // Frames to egate
+  always @(posedge clk) begin
+    if (rst_n && out_valid && out_ready) begin
+      int head;
+      head = int'(out_desc.head);
+      if (!frames.exists(head) || frames[head].fate != FateHeld) begin
+        $display("ERROR: release of head %0d expected none seen one", head);
+        errors++;
+      end else begin
+        frame_t frame;
+        logic [79:0] now;
+        int wait_cycles;
+        longint reference_cycle;
+        frame = frames[head];
+        now   = sched_time;
+        if (out_sched != frame.sched) begin
+          $display("ERROR: S of head %0d expected %h seen %h", head, frame.sched, out_sched);
+          errors++;
+        end
+        if (out_desc.tail != frame.desc.tail || out_desc.len != frame.desc.len ||
+            out_desc.tclass != frame.desc.tclass || out_desc.flags != frame.desc.flags) begin
+          $display("ERROR: descriptor of head %0d expected %h seen %h", head, frame.desc, out_desc);
+          errors++;
+        end
+        if (earlier(now + ns80(LeadNs), frame.sched)) begin
+          $display("ERROR: release of head %0d expected at S-%0d ns or later seen %0d ns early",
+                   head, LeadNs, 64'((frame.sched - now - ns80(LeadNs)) >> 16));
+          errors++;
+        end
+        // Order: nothing held since before this frame left the sorter may
+        // have an earlier S (the output FIFO holds four and one in flight)
+        reference_cycle = (handshakes.size() >= 5) ? handshakes[handshakes.size()-5] : 0;
+        if (ready_percent == 100) reference_cycle = cycle - 3;
+        foreach (frames[h]) begin
+          if (h != head && frames[h].fate == FateHeld &&
+              frames[h].accept_cycle + 40 < reference_cycle &&
+              earlier(
+                  {frames[h].sched[79:16], 16'd0}, {frame.sched[79:16], 16'd0}
+              )) begin
+            $display("ERROR: order at head %0d expected head %0d (S %h) first seen S %h", head, h,
+                     frames[h].sched, frame.sched);
+            errors++;
+          end
+        end
+        // Wait from due or admission, whichever is later
+        if (earlier(frame.sched, ns80(LeadNs) + sched_at(frame.accept_cycle))) begin
+          wait_cycles = int'(cycle - frame.accept_cycle);
+        end else begin
+          wait_cycles = int'(((now + ns80(LeadNs) - frame.sched) >> 16) * 1000 / 2778);
+        end
+        if (frame.stepped && step_cycle >= 0 && cycle - step_cycle > walk_drain &&
+            frame.accept_cycle < step_cycle) begin
+          walk_drain = cycle - step_cycle;
+        end
+        if (!frame.stepped && ready_percent == 100) begin
+          if (wait_cycles > max_wait) max_wait = wait_cycles;
+          if (wait_cycles > int'(WaitBound)) begin
+            $display("ERROR: wait of head %0d expected <= %0d cycles seen %0d", head, WaitBound,
+                     wait_cycles);
+            errors++;
+          end
+        end
+        frames.delete(head);
+        head_busy[head] = 0;
+        released++;
+        handshakes.push_back(cycle);
+      end
+    end
+  end
+
+  // Schedule time of a past cycle, from the fixed increment (no steps)
+  logic [79:0] accept_sched[longint];
+  function automatic logic [79:0] sched_at(longint at_cycle);
+    return accept_sched.exists(at_cycle) ? accept_sched[at_cycle] : '0;
+  endfunction
+
+  // Drops
+  always @(posedge clk) begin
+    if (rst_n && drop_valid) begin
+      pulse_queue.push_back(drop_reason);
+      seen_drops[drop_reason]++;
+    end
+    if (rst_n && late_release) seen_late_releases++;
+    if (rst_n && free_valid && free_ready) begin
+      int head;
+      abt_drop_e reason;
+      head   = int'(free_out.head);
+      reason = (pulse_queue.size() != 0) ? pulse_queue.pop_front() : DropStartup;
+      if (!frames.exists(head) || frames[head].fate == FateHeld) begin
+        $display("ERROR: free of head %0d expected none seen one (%s)", head, reason.name());
+        errors++;
+      end else begin
+        frame_t frame;
+        abt_drop_e expected;
+        frame = frames[head];
+        expected = (frame.fate == FateEarly) ? DropTooEarly :
+                   (frame.fate == FateLate) ? DropLate : DropOverflow;
+        if (reason != expected) begin
+          $display("ERROR: drop reason of head %0d expected %s seen %s", head, expected.name(),
+                   reason.name());
+          errors++;
+        end
+        if (free_out.tail != frame.desc.tail || free_out.cells != abt_cells(
+                frame.desc.len
+            ) || free_out.tclass != frame.desc.tclass) begin
+          $display("ERROR: free of head %0d expected %h/%0d/%0d seen %h/%0d/%0d", head,
+                   frame.desc.tail, abt_cells(frame.desc.len), frame.desc.tclass, free_out.tail,
+                   free_out.cells, free_out.tclass);
+          errors++;
+        end
+        frames.delete(head);
+        head_busy[head] = 0;
+      end
+    end
+  end
+
+  // Input driver: frames leave the queue on the handshake
+  abt_desc_t send_queue     [$];
+  int        sent_count;
+  int        accepted_count;
+
+  always @(posedge clk) begin
+    if (rst_n && in_valid && in_ready && init_done) begin
+      accept_sched[cycle] = sched_time;
+      if (debug) $display("DBG accept cycle %0d head %0d", cycle, in_desc.head);
+      model_admit(in_desc, sched_time);
+      void'(send_queue.pop_front());
+      accepted_count++;
+    end
+    in_valid <= (send_queue.size() != 0);
+    if (send_queue.size() != 0) in_desc <= send_queue[0];
+  end
+
+  // Send one frame whose release time is local time + delta_ns (signed)
+  task automatic send(longint delta_ns, int head = -1);
+    abt_desc_t desc;
+    logic [79:0] release_time;
+    if (head < 0) begin
+      // Wait for a head to come back rather than spin, so the watchdog runs
+      int tries;
+      tries = 0;
+      do begin
+        head = $urandom_range(NumCells - 1);
+        tries++;
+        if (tries % 4096 == 0) @(posedge clk);
+      end while (head_busy[head] != 0);
+    end
+    head_busy[head] = 1;
+    desc = '0;
+    desc.head = CellW'(head);
+    desc.tail = CellW'($urandom_range(NumCells - 1));
+    desc.len = LenW'($urandom_range(1500, 60));
+    desc.tclass = ClassW'($urandom_range(7));
+    desc.stream = StreamW'($urandom_range(255));
+    desc.seq = SeqW'($urandom);
+    desc.flags = 3'b001 | abt_flags_t'($urandom_range(3) << 1);
+    release_time = local_now() + 80'(signed'(delta_ns) <<< 16) + 80'($urandom_range(65535));
+    desc.ingress = release_time - ns80(cfg.bridge_delay);
+    send_queue.push_back(desc);
+    sent_count++;
+    wait (accepted_count == sent_count);
+  endtask
+
+  // A delta that keeps clear of the too-early and late thresholds
+  function automatic longint pick_delta(int early_pct, int late_pct);
+    int roll;
+    longint mh;
+    longint lt;
+    mh   = longint'(cfg.max_hold);
+    lt   = longint'(cfg.late_tolerance);
+    roll = $urandom_range(99);
+    if (roll < early_pct) return mh + 500 + $urandom_range(20000);
+    if (roll < early_pct + late_pct) return -lt - 500 - $urandom_range(20000);
+    if (roll < early_pct + late_pct + 10) return -longint'($urandom_range(int'(lt) - 500, 300));
+    return longint'($urandom_range(int'(mh) - 500, 300));
+  endfunction
+
+  task automatic idle(int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic drain();
+    int guard;
+    guard = 0;
+    while (frames.size() != 0 && guard < 400_000) begin
+      @(posedge clk);
+      guard++;
+    end
+    idle(50);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------
+  task automatic test_random(int count);
+    for (int i = 0; i < count; i++) begin
+      send(pick_delta(5, 5));
+      idle($urandom_range(12, 2));
+    end
+  endtask
+
+  // Eight frames in each of two neighbouring slots fill the sorter
+  task automatic test_sorter_full();
+    longint base;
+    cfg.slot_limit = 4'd8;
+    for (int round = 0; round < 6; round++) begin
+      base = 20000 + round * 3000;
+      for (int i = 0; i < 16; i++) begin
+        send(base + (i % 2) * 256 - $urandom_range(40));
+      end
+      idle(200);
+    end
+  endtask
+
+  // Frames held across a forward step leave at once in S order
+  task automatic test_forward_step();
+    cfg.slot_limit = 4'd8;
+    for (int i = 0; i < 120; i++) begin
+      send(longint'($urandom_range(150000, 2000)));
+      idle(3);
+    end
+    forward_step(100000);
+    for (int i = 0; i < 60; i++) begin
+      send(pick_delta(0, 0));
+      idle(4);
+    end
+    idle(2000);
+    for (int i = 0; i < 40; i++) begin
+      send(longint'($urandom_range(200000, 2000)));
+      idle(2);
+    end
+    forward_step(300000);
+    test_random(100);
+  endtask
+
+  // Backward steps with frames held, on both sides of the boundary
+  task automatic test_backward_step();
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 60; i++) begin
+        send(longint'($urandom_range(120000, 1000)));
+        idle(4);
+      end
+      backward_step(100000);
+      // Both sides of the new boundary, most of them neither late nor early
+      for (int i = 0; i < 80; i++) begin
+        send(longint'($urandom_range(250000, 82000)));
+        idle(4);
+      end
+      test_random(50);
+    end
+  endtask
+
+  // The record case: a frame at or below the boundary after the old
+  // frames have left must be dropped as late
+  task automatic test_record_case();
+    logic [79:0] boundary;
+    cfg.late_tolerance = 10000;
+    cfg.max_hold = 250000;
+    // Largest admitted R about 200 us ahead of local time
+    send(200000);
+    idle(20);
+    boundary = max_release;
+    backward_step(100000);
+    // X, 5 us below the boundary, keeps the old offset and leaves at R
+    send(longint'((boundary >> 16) - (local_now() >> 16)) - 5000, 100);
+    if (frames[100].sched != frames[100].release_time) begin
+      $display("ERROR: record case expected X at S = R seen S - R = %0d ns",
+               64'((frames[100].sched - frames[100].release_time) >> 16));
+      errors++;
+    end
+    // Y, 10 us below the boundary, 11 us after the boundary in schedule time
+    while (earlier(sched_time, boundary + ns80(11000))) @(posedge clk);
+    send(longint'((boundary >> 16) - (local_now() >> 16)) - 10000, 101);
+    if (frames[101].fate != FateLate) begin
+      $display("ERROR: record case expected Y late seen fate %0d", frames[101].fate);
+      errors++;
+    end
+    drain();
+    // Let the record retire, then a third backward step while two records
+    // are live
+    while (earlier(sched_time, boundary + ns80(115000))) @(posedge clk);
+    if (records.size() != 0) begin
+      $display("ERROR: record case expected the record retired seen %0d live", records.size());
+      errors++;
+    end
+    for (int step_index = 0; step_index < 3; step_index++) begin
+      // Each round raises the largest admitted R above the last boundary
+      for (int i = 0; i < 20; i++) begin
+        send(longint'($urandom_range(20000, 0)) + 85000 + 40000 * step_index);
+        idle(3);
+      end
+      backward_step(20000);
+    end
+    if (!floor_valid) begin
+      $display("ERROR: record case expected a floor after the third step seen none");
+      errors++;
+    end
+    for (int i = 0; i < 120; i++) begin
+      send(longint'($urandom_range(150000, 0)) - 50000);
+      idle(3);
+    end
+  endtask
+
+  // Reset in mid-traffic, then a frame offered in the first cycle of
+  // init_done. Frames held at the reset are lost with the unit's state.
+  task automatic test_reset();
+    test_random(300);
+    for (int round = 0; round < 2; round++) begin
+      for (int i = 0; i < 40; i++) begin
+        send(pick_delta(0, 0));
+      end
+      rst_n = 1'b0;
+      idle(3);
+      frames.delete();
+      records.delete();
+      slot_count.delete();
+      expect_drops.delete();
+      seen_drops.delete();
+      pulse_queue.delete();
+      handshakes.delete();
+      foreach (head_busy[i]) head_busy[i] = 0;
+      floor_valid = 1'b0;
+      max_valid = 1'b0;
+      max_new = 1'b0;
+      model_offset = sched_offset;
+      expect_late_releases = 0;
+      seen_late_releases = 0;
+      rst_n = 1'b1;
+      fork
+        send(3000);
+        begin
+          while (!init_done) @(posedge clk);
+          if (!in_valid) begin
+            $display("ERROR: reset expected a frame offered at init_done seen none");
+            errors++;
+          end
+        end
+      join
+      test_random(300);
+    end
+  endtask
+
+  // Model counterexamples
+  task automatic test_counterexamples();
+    cfg.slot_limit = 4'd8;
+    // Two frames of one slot listed in reverse S order, walked when due
+    for (int round = 0; round < 20; round++) begin
+      longint base;
+      base = 6000 + $urandom_range(2000);
+      send(base + 200);
+      send(base + 10);
+      idle(30);
+      forward_step(64'(base + 1000));
+      idle(300);
+    end
+    // A giant step with frames held and in the admission pipeline
+    for (int i = 0; i < 30; i++) begin
+      send(longint'($urandom_range(100000, 1000)));
+      idle(2);
+    end
+    fork
+      begin
+        send(longint'($urandom_range(100000, 1000)));
+      end
+      begin
+        idle(20);
+        forward_step(64'(NumSlots) * 256 * 3);
+      end
+    join
+    idle(20000);
+    // Late frames into slots swept by the walk
+    for (int i = 0; i < 20; i++) begin
+      send(-longint'($urandom_range(int'(cfg.late_tolerance) - 500, 300)));
+      idle(5);
+    end
+  endtask
+
+  initial begin
+    string test;
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    debug = $test$plusargs("debug");
+    void'($urandom(seed));
+    rst_n                = 1'b0;
+    in_valid             = 1'b0;
+    in_desc              = '0;
+    cycle                = 0;
+    step_cycle           = -1;
+    walk_drain           = 0;
+    sent_count           = 0;
+    accepted_count       = 0;
+    errors               = 0;
+    released             = 0;
+    max_wait             = 0;
+    ready_percent        = 100;
+    forward_request      = '0;
+    backward_request     = '0;
+    model_offset         = '0;
+    max_valid            = 1'b0;
+    max_new              = 1'b0;
+    floor_valid          = 1'b0;
+    expect_late_releases = 0;
+    seen_late_releases   = 0;
+    foreach (head_busy[i]) head_busy[i] = 0;
+    cfg.bridge_delay   = 32'd300000;
+    cfg.max_hold       = 32'd260000;
+    cfg.late_tolerance = 32'd20000;
+    cfg.slot_limit     = 4'd4;
+    sched_offset       = '0;
+    step               = '0;
+    sched_time         = ns80(64'd1000000);
+    if (test == "wrap") sched_time = ns80(64'hFFFF_FFFF_FFFF_FFFF - 64'd400000);
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    while (!init_done) @(posedge clk);
+    idle(10);
+
+    case (test)
+      "random": test_random(3000);
+      "backpressure": begin
+        ready_percent = 15;
+        test_random(1500);
+        ready_percent = 100;
+      end
+      "sorter_full": test_sorter_full();
+      "forward_step": test_forward_step();
+      "backward_step": test_backward_step();
+      "record_case": test_record_case();
+      "wrap": test_random(1500);
+      "counterexamples": test_counterexamples();
+      "reset": test_reset();
+      default: begin
+        $display("ERROR: test expected a known name seen %s", test);
+        errors++;
+      end
+    endcase
+    drain();
+
+    if (frames.size() != 0) begin
+      $display("ERROR: frames left expected 0 seen %0d", frames.size());
+      errors++;
+    end
+    foreach (expect_drops[r]) begin
+      if (seen_drops[r] != expect_drops[r]) begin
+        $display("ERROR: drops %s expected %0d seen %0d", r.name(), expect_drops[r], seen_drops[r]);
+        errors++;
+      end
+    end
+    foreach (seen_drops[r]) begin
+      if (!expect_drops.exists(r)) begin
+        $display("ERROR: drops %s expected 0 seen %0d", r.name(), seen_drops[r]);
+        errors++;
+      end
+    end
+    if (seen_late_releases != expect_late_releases) begin
+      $display("ERROR: late releases expected %0d seen %0d", expect_late_releases,
+               seen_late_releases);
+      errors++;
+    end
+    $display("hold %s: released %0d, too early %0d, late %0d, overflow %0d, late releases %0d",
+             test, released, seen_drops[DropTooEarly], seen_drops[DropLate],
+             seen_drops[DropOverflow], seen_late_releases);
+    $display("hold %s: longest wait from due or admission to egate %0d cycles (bound %0d)", test,
+             max_wait, WaitBound);
+    if (step_cycle >= 0)
+      $display(
+          "hold %s: last frame held across a forward step left %0d cycles after it",
+          test,
+          walk_drain
+      );
+    if (errors == 0) $display("TEST PASSED");
+    else $display("FAIL: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

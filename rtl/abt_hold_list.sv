@@ -1,0 +1,393 @@
+// List engine of hold: the slot table, the next-pointer RAM and the one
+// arbiter that serializes every operation on them. An operation is either
+// the admission of one frame (into its slot list, or straight into the sorter
+// when the loader has passed its slot) or the load of one slot, whose list is
+// walked into the sorter one frame a cycle. The loader runs one slot ahead of
+// schedule time, walks skipped slots after a forward step, and sweeps the
+// whole wheel when it falls a full turn behind.
+module abt_hold_list
+  import abt_pkg::*;
+#(
+    parameter int unsigned NumSlots = 2048,
+    parameter int unsigned NumCells = Cells,
+    parameter int unsigned KeyW = 22,
+    localparam int unsigned SlotW = $clog2(NumSlots),
+    localparam int unsigned AbsW = SlotW + 3,
+    localparam int unsigned TurnW = AbsW - SlotW,
+    localparam int unsigned PtrW = $clog2(NumCells)
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output logic init_done,
+
+    input logic [     3:0] cfg_slot_limit,
+    input logic [AbsW-1:0] time_slot,
+    input logic            time_giant_step,
+
+    // Admission request, one frame held until its operation ends
+    input  logic                 admit_valid,
+    output logic                 admit_ready,
+    input  logic      [KeyW-1:0] admit_key,
+    input  logic      [PtrW-1:0] admit_head,
+    input  abt_free_t            admit_free,
+    input  logic                 admit_past,
+    input  logic                 admit_pipeline_busy,
+    output logic                 list_admit_hold,
+
+    // Sorter
+    output logic            sorter_insert_valid,
+    output logic [KeyW-1:0] sorter_insert_key,
+    output logic [PtrW-1:0] sorter_insert_head,
+    input  logic            sorter_has_room,
+    input  logic            sorter_empty,
+
+    // Release stage
+    output logic            list_force_due,
+    output logic            list_walk_active,
+    output logic [AbsW-1:0] list_walk_slot,
+
+    // Overflow drops and late releases
+    output logic      overflow_valid,
+    input  logic      overflow_ready,
+    output abt_free_t overflow_free,
+    output logic      late_release
+);
+
+  typedef struct packed {
+    logic             valid;
+    logic [TurnW-1:0] turn;
+    logic             loaded;
+    logic [3:0]       count;
+    logic [PtrW-1:0]  head;
+    logic [7:0]       head_offset;
+    logic [PtrW-1:0]  tail;
+  } slot_entry_t;
+
+  typedef struct packed {
+    logic [PtrW-1:0] next;
+    logic [7:0]      next_offset;
+  } next_entry_t;
+
+  typedef enum logic [2:0] {
+    OpInit,
+    OpIdle,
+    OpAdmit,
+    OpLoad,
+    OpWalk
+  } op_e;
+
+  op_e                     op_q;
+  logic        [  SlotW:0] init_index_q;
+  logic                    init_done_q;
+  logic        [ AbsW-1:0] load_slot_q;
+  logic                    load_turn_q;
+  logic                    op_drain_q;
+  logic                    op_flush_q;
+  logic                    flush_q;
+  logic                    flush_started_q;
+  logic        [  SlotW:0] flush_left_q;
+  logic                    giant_q;
+  logic                    drain_q;
+  logic        [      3:0] walk_left_q;
+  logic                    walk_first_q;
+  logic        [ PtrW-1:0] walk_head_q;
+  logic        [      7:0] walk_offset_q;
+  logic        [ AbsW-1:0] walk_slot_q;
+
+  logic                    slot_en;
+  logic                    slot_we;
+  logic        [SlotW-1:0] slot_addr;
+  slot_entry_t             slot_wdata;
+  slot_entry_t             slot_rdata;
+  logic                    next_en;
+  logic                    next_we;
+  logic        [ PtrW-1:0] next_addr;
+  next_entry_t             next_wdata;
+  next_entry_t             next_rdata;
+
+  logic        [ AbsW-1:0] lag;
+  logic                    lag_behind;
+  logic                    lag_turn;
+  logic        [ AbsW-1:0] admit_slot;
+  logic        [ AbsW-1:0] admit_distance;
+  logic                    admit_direct;
+  logic                    admit_listable;
+  logic                    want_load;
+  logic                    want_admit;
+  logic                    grant_load;
+  logic                    grant_admit;
+  logic                    entry_live;
+  logic        [      3:0] entry_count;
+  logic                    entry_full;
+  logic                    admit_done;
+  logic                    admit_overflow;
+  logic                    load_has_frames;
+  logic                    walk_insert;
+  logic                    walk_done;
+  logic        [ PtrW-1:0] walk_cell;
+  logic        [      7:0] walk_offset;
+  logic                    flush_trigger;
+
+  // Distances on the absolute slot number, modulo eight turns
+  assign lag            = time_slot + AbsW'(1) - load_slot_q;
+  assign lag_behind     = !lag[AbsW-1];
+  assign lag_turn       = lag_behind && (lag > AbsW'(NumSlots));
+  assign admit_slot     = admit_key[KeyW-1:8];
+  assign admit_distance = admit_slot - load_slot_q;
+  assign admit_direct   = admit_distance[AbsW-1];
+  assign admit_listable = admit_direct || (admit_distance < AbsW'(NumSlots));
+  assign flush_trigger  = init_done_q && !flush_q && (time_giant_step || lag_turn);
+
+  // Requests. A frame whose policies were passed before a flush goes ahead
+  // of the sweep when its slot is in range, and otherwise waits for the drain.
+  always_comb begin
+    want_load  = flush_q || lag_behind;
+    want_admit = 1'b0;
+    if (admit_valid) begin
+      if (drain_q) begin
+        want_admit = 1'b1;
+      end else if (flush_q) begin
+        want_admit = !flush_started_q && admit_listable;
+        if (want_admit) begin
+          want_load = 1'b0;
+        end
+      end else begin
+        want_admit = admit_listable;
+      end
+    end
+  end
+
+  assign grant_load = (op_q == OpIdle) && want_load && (!want_admit || load_turn_q);
+  assign grant_admit = (op_q == OpIdle) && want_admit && !grant_load;
+
+  // Admission decision on the slot entry read in the grant cycle
+  assign entry_live = slot_rdata.valid && (slot_rdata.turn == admit_slot[AbsW-1:SlotW]);
+  assign entry_count = entry_live ? slot_rdata.count : 4'd0;
+  assign entry_full = entry_count >= cfg_slot_limit;
+  assign admit_overflow = (op_q == OpAdmit) && !op_drain_q && entry_full;
+  assign admit_done     = (op_q == OpAdmit) &&
+                          (admit_overflow ? overflow_ready :
+                           (op_drain_q || admit_direct) ? sorter_has_room : 1'b1);
+
+  // Load decision
+  assign load_has_frames = slot_rdata.valid && !slot_rdata.loaded && (slot_rdata.count != 0) &&
+                           (op_flush_q || (slot_rdata.turn == load_slot_q[AbsW-1:SlotW]));
+
+  // Walk: the first frame comes from the slot entry, the rest from next RAM
+  assign walk_cell = walk_first_q ? walk_head_q : next_rdata.next;
+  assign walk_offset = walk_first_q ? walk_offset_q : next_rdata.next_offset;
+  assign walk_insert = (op_q == OpWalk) && (walk_left_q != 0) && sorter_has_room;
+  assign walk_done = (op_q == OpWalk) && (walk_left_q == 0);
+
+  // Slot table port
+  always_comb begin
+    slot_en    = 1'b0;
+    slot_we    = 1'b0;
+    slot_addr  = load_slot_q[SlotW-1:0];
+    slot_wdata = slot_rdata;
+    unique case (op_q)
+      OpInit: begin
+        slot_en    = 1'b1;
+        slot_we    = 1'b1;
+        slot_addr  = init_index_q[SlotW-1:0];
+        slot_wdata = '0;
+      end
+      OpIdle: begin
+        slot_en   = grant_load || (grant_admit && !drain_q);
+        slot_addr = grant_load ? load_slot_q[SlotW-1:0] : admit_slot[SlotW-1:0];
+      end
+      OpAdmit: begin
+        slot_addr         = admit_slot[SlotW-1:0];
+        slot_en           = admit_done && !op_drain_q && !admit_overflow;
+        slot_we           = slot_en;
+        slot_wdata.valid  = 1'b1;
+        slot_wdata.turn   = admit_slot[AbsW-1:SlotW];
+        slot_wdata.loaded = entry_live ? slot_rdata.loaded : admit_direct;
+        slot_wdata.count  = entry_count + 4'd1;
+        if (!admit_direct) begin
+          slot_wdata.tail = admit_head;
+          if (entry_count == 0) begin
+            slot_wdata.head        = admit_head;
+            slot_wdata.head_offset = admit_key[7:0];
+          end
+        end
+      end
+      OpLoad: begin
+        slot_en           = 1'b1;
+        slot_we           = 1'b1;
+        slot_wdata.valid  = !op_flush_q;
+        slot_wdata.turn   = load_slot_q[AbsW-1:SlotW];
+        slot_wdata.loaded = 1'b1;
+        if (!op_flush_q && (slot_rdata.turn != load_slot_q[AbsW-1:SlotW] || !slot_rdata.valid)) begin
+          slot_wdata.count = 4'd0;
+        end
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  abt_ram_sp #(
+      .Depth(NumSlots),
+      .Width($bits(slot_entry_t))
+  ) u_slot_ram (
+      .clk  (clk),
+      .en   (slot_en),
+      .we   (slot_we),
+      .addr (slot_addr),
+      .wdata(slot_wdata),
+      .rdata(slot_rdata)
+  );
+
+  // Next RAM port: append writes, walk reads
+  always_comb begin
+    next_en    = 1'b0;
+    next_we    = 1'b0;
+    next_addr  = walk_cell;
+    next_wdata = '{next: admit_head, next_offset: admit_key[7:0]};
+    if ((op_q == OpAdmit) && admit_done && !op_drain_q && !admit_overflow && !admit_direct &&
+        (entry_count != 0)) begin
+      next_en   = 1'b1;
+      next_we   = 1'b1;
+      next_addr = slot_rdata.tail;
+    end else if (walk_insert && (walk_left_q > 4'd1)) begin
+      next_en = 1'b1;
+    end
+  end
+
+  abt_ram_sp #(
+      .Depth(NumCells),
+      .Width($bits(next_entry_t))
+  ) u_next_ram (
+      .clk  (clk),
+      .en   (next_en),
+      .we   (next_we),
+      .addr (next_addr),
+      .wdata(next_wdata),
+      .rdata(next_rdata)
+  );
+
+  // Sorter inserts, from a walk or a direct admission
+  always_comb begin
+    sorter_insert_valid = 1'b0;
+    sorter_insert_key   = admit_key;
+    sorter_insert_head  = admit_head;
+    if (walk_insert) begin
+      sorter_insert_valid = 1'b1;
+      sorter_insert_key   = {walk_slot_q, walk_offset};
+      sorter_insert_head  = walk_cell;
+    end else if (admit_done && !admit_overflow && (op_drain_q || admit_direct)) begin
+      sorter_insert_valid = 1'b1;
+    end
+  end
+
+  // Operation sequencing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_q            <= OpInit;
+      init_index_q    <= '0;
+      init_done_q     <= 1'b0;
+      load_slot_q     <= '0;
+      load_turn_q     <= 1'b0;
+      op_drain_q      <= 1'b0;
+      op_flush_q      <= 1'b0;
+      flush_q         <= 1'b0;
+      flush_started_q <= 1'b0;
+      flush_left_q    <= '0;
+      giant_q         <= 1'b0;
+      drain_q         <= 1'b0;
+      walk_left_q     <= '0;
+      walk_first_q    <= 1'b0;
+      walk_head_q     <= '0;
+      walk_offset_q   <= '0;
+      walk_slot_q     <= '0;
+    end else begin
+      // Flush and drain state
+      if (flush_trigger) begin
+        flush_q         <= 1'b1;
+        flush_started_q <= 1'b0;
+        flush_left_q    <= (SlotW + 1)'(NumSlots);
+      end
+      if (init_done_q && time_giant_step) begin
+        giant_q <= 1'b1;
+      end
+      if (drain_q && sorter_empty && !admit_valid && !admit_pipeline_busy && (op_q == OpIdle)) begin
+        drain_q <= 1'b0;
+      end
+
+      unique case (op_q)
+        OpInit: begin
+          init_index_q <= init_index_q + 1'b1;
+          if (init_index_q == (SlotW + 1)'(NumSlots - 1)) begin
+            op_q        <= OpIdle;
+            init_done_q <= 1'b1;
+            load_slot_q <= time_slot;
+          end
+        end
+        OpIdle: begin
+          if (grant_load) begin
+            op_q        <= OpLoad;
+            op_flush_q  <= flush_q;
+            load_turn_q <= 1'b0;
+            if (flush_q) begin
+              flush_started_q <= 1'b1;
+            end
+          end else if (grant_admit) begin
+            op_q        <= OpAdmit;
+            op_drain_q  <= drain_q;
+            load_turn_q <= 1'b1;
+          end
+        end
+        OpAdmit: begin
+          if (admit_done) begin
+            op_q <= OpIdle;
+          end
+        end
+        OpLoad: begin
+          op_q          <= OpWalk;
+          walk_left_q   <= load_has_frames ? slot_rdata.count : 4'd0;
+          walk_first_q  <= 1'b1;
+          walk_head_q   <= slot_rdata.head;
+          walk_offset_q <= slot_rdata.head_offset;
+          walk_slot_q   <= op_flush_q ? {slot_rdata.turn, load_slot_q[SlotW-1:0]} : load_slot_q;
+        end
+        OpWalk: begin
+          if (walk_insert) begin
+            walk_left_q  <= walk_left_q - 4'd1;
+            walk_first_q <= 1'b0;
+          end
+          if (walk_done) begin
+            op_q <= OpIdle;
+            if (op_flush_q) begin
+              flush_left_q <= flush_left_q - 1'b1;
+              if (flush_left_q == (SlotW + 1)'(1)) begin
+                flush_q     <= 1'b0;
+                drain_q     <= giant_q || (init_done_q && time_giant_step);
+                giant_q     <= 1'b0;
+                load_slot_q <= time_slot;
+              end else begin
+                load_slot_q <= load_slot_q + 1'b1;
+              end
+            end else begin
+              load_slot_q <= load_slot_q + 1'b1;
+            end
+          end
+        end
+        default: begin
+          op_q <= OpIdle;
+        end
+      endcase
+    end
+  end
+
+  assign init_done        = init_done_q;
+  assign admit_ready      = admit_done;
+  assign list_admit_hold  = flush_q || drain_q;
+  assign list_force_due   = drain_q;
+  assign list_walk_active = (op_q == OpWalk) && (walk_left_q != 0);
+  assign list_walk_slot   = walk_slot_q;
+  assign overflow_valid   = admit_overflow;
+  assign overflow_free    = admit_free;
+  assign late_release     = admit_done && !admit_overflow && admit_past;
+
+endmodule
