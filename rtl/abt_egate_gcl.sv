@@ -29,8 +29,8 @@ module abt_egate_gcl
     output logic [Classes-1:0]       gcl_longest_never
 );
 
-  // Both banks, padded to the depth of one macro
-  localparam int unsigned RamDepth = 4 * QbvEntries;
+  // Both banks
+  localparam int unsigned RamDepth = 2 * QbvEntries;
   localparam int unsigned EntryW = $bits(abt_gate_entry_t);
   localparam logic [31:0] SwitchMarginNs = 32'd4096;
 
@@ -82,7 +82,8 @@ module abt_egate_gcl
   assign gcl_ram_addr  = init_busy_q ? init_addr_q : {~oper_bank_q, csr_qbv_ctl.entry_index};
   assign gcl_ram_data  = init_busy_q ? '0 : csr_qbv_ctl.entry;
 
-  // Read-back copy
+  // Read-back copy. The CSR port reads it every clock and would otherwise
+  // take read slots from the engine.
   abt_gate_entry_t readback_rdata;
 
   abt_ram_sp #(
@@ -92,7 +93,7 @@ module abt_egate_gcl
       .clk  (clk),
       .en   (1'b1),
       .we   (gcl_ram_write),
-      .addr (gcl_ram_write ? {1'b0, gcl_ram_addr} : {1'b0, csr_qbv_read_bank, csr_qbv_read_index}),
+      .addr (gcl_ram_write ? gcl_ram_addr : {csr_qbv_read_bank, csr_qbv_read_index}),
       .wdata(gcl_ram_data),
       .rdata(readback_rdata)
   );
@@ -242,6 +243,8 @@ module abt_egate_gcl
   // A pending list is redone if its entries are written
   assign runs_start = change || (pending_q && csr_qbv_ctl.entry_write && !init_busy_q);
 
+  // Engine copy. The run-table passes read the admin bank in the same
+  // clocks as the engine reads the oper bank, and one port cannot serve both.
   abt_ram_sp #(
       .Depth(RamDepth),
       .Width(EntryW)
@@ -249,7 +252,7 @@ module abt_egate_gcl
       .clk  (clk),
       .en   (gcl_ram_write | engine_read),
       .we   (gcl_ram_write),
-      .addr (gcl_ram_write ? {1'b0, gcl_ram_addr} : {1'b0, engine_addr}),
+      .addr (gcl_ram_write ? gcl_ram_addr : engine_addr),
       .wdata(gcl_ram_data),
       .rdata(engine_rdata)
   );

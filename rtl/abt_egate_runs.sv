@@ -31,7 +31,7 @@ module abt_egate_runs
     output logic [Classes-1:0]       runs_never
 );
 
-  localparam int unsigned TableDepth = 4 * QbvEntries;
+  localparam int unsigned TableDepth = 2 * QbvEntries;
   localparam int unsigned TableW = Classes * 32;
   localparam int unsigned EntryW = $bits(abt_gate_entry_t);
   localparam logic [31:0] RunMax = 32'h7FFF_FFFF;
@@ -70,7 +70,7 @@ module abt_egate_runs
   logic            [  Classes-1:0][31:0] oper_longest_q;
   logic            [  Classes-1:0]       oper_never_q;
 
-  // Gate list copy
+  // Gate list copy, separate from the engine's because both read at once
   logic                                  list_read;
   abt_gate_entry_t                       list_rdata;
 
@@ -83,7 +83,7 @@ module abt_egate_runs
       .clk  (clk),
       .en   (gcl_ram_write | list_read),
       .we   (gcl_ram_write),
-      .addr (gcl_ram_write ? {1'b0, gcl_ram_addr} : {1'b0, bank_q, index_q}),
+      .addr (gcl_ram_write ? gcl_ram_addr : {bank_q, index_q}),
       .wdata(gcl_ram_data),
       .rdata(list_rdata)
   );
@@ -124,7 +124,7 @@ module abt_egate_runs
       .clk  (clk),
       .en   (runs_read | table_write),
       .we   (table_write),
-      .addr (runs_read ? {1'b0, runs_read_addr} : {1'b0, bank_q, index_q}),
+      .addr (runs_read ? runs_read_addr : {bank_q, index_q}),
       .wdata(acc_q),
       .rdata(table_rdata)
   );

@@ -207,6 +207,27 @@ frame needs 1,220 + 128 = 1,348 ns. At 3,500 ns into the cycle it has
 1,500 ns left and starts. At 3,700 ns it has 1,300 ns left and waits for
 entry 3.
 
+The two banks sit in three RAM copies that are written together, one for
+each reader. The cycle engine reads the oper bank in the same clocks as the
+run-table passes read the admin bank, and the read-back port reads every
+clock, so none of them can share a one-port RAM without stalling another.
+The run table also holds both banks, because the engine keeps reading the
+oper table while the admin table is built. The 128-row arrays take the bank
+as their top address bit.
+
+====================  =========  ===============================  ==========================
+array                 shape      read by                          implementation
+====================  =========  ===============================  ==========================
+engine copy           128 x 40   cycle engine, oper bank          two fakeram7_256x32
+run-table list copy   128 x 40   run-table passes, admin bank     two fakeram7_256x32
+read-back copy        128 x 40   ``egate_csr_qbv_entry``          two fakeram7_256x32
+run table             128 x 256  cycle engine                     one fakeram7_256x256
+entry durations       64 x 40    run-table passes                 flops
+====================  =========  ===============================  ==========================
+
+The smallest macros are 256 rows deep, so each 128-row array uses the low
+half of its macros.
+
 Change requests
 ---------------
 
@@ -359,9 +380,6 @@ Limits
 * ``cycle_time`` must be below 2\ :sup:`30` ns and ``list_length`` 1 to 64.
 * A time-gated frame must reach the head of its queue within 2\ :sup:`31`
   ns of S for the 32-bit compares.
-* The gate list has one RAM copy for the engine, one for the run table
-  and one for read-back, each a 256 x 40 array, because the RAM wrapper does
-  not tile arrays shallower than a macro.
 
 Verification
 ------------
@@ -399,4 +417,5 @@ step             six steps of +-100 us, two of them during a realignment
 reset            reset in mid-frame, an offer in the first clock after reset
 pending          entry writes while a change is pending, a step past a pending base time
 rate             300 frames of 60 bytes back to back with 8 clocks of bufm latency
+banks            64-entry lists in both banks, read-back of all 128 entries, the drop limit of a class with eight windows, traffic while the other bank's table is built
 ===============  ==============================================================================================================================================

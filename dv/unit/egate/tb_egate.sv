@@ -1443,6 +1443,108 @@ module tb_egate;
     wait_drained(200000);
   endtask
 
+  // Both banks hold 64 entries. We read back all 128, check the longest
+  // window found among 64 entries and send traffic under each full list.
+  bit     [7:0] bank_gates[2][64];
+  longint       bank_iv   [2][64];
+
+  task automatic check_readback();
+    for (int b = 0; b < 2; b++) begin
+      for (int i = 0; i < 64; i++) begin
+        @(posedge clk);
+        read_bank  <= 1'(b);
+        read_index <= QbvIndexW'(i);
+        wait_cycles(4);
+        if (qbv_entry.gates != bank_gates[b][i] || qbv_entry.interval != 32'(bank_iv[b][i])) begin
+          $display("ERROR: read-back of bank %0d entry %0d expected %02x/%0d seen %02x/%0d", b, i,
+                   bank_gates[b][i], bank_iv[b][i], qbv_entry.gates, qbv_entry.interval);
+          errors++;
+        end
+      end
+    end
+  endtask
+
+  task automatic test_banks();
+    longint t_req;
+    longint sw;
+    longint base;
+    longint cycle;
+    longint longest;
+    int     keep_len;
+    frame_c f;
+    eth_duty   = 45;
+    eth_paced  = 1;
+    gate_model = new();
+    qbv_ctl.enable <= 1'b1;
+    foreach (bank_gates[b, i]) begin
+      bank_gates[b][i] = '0;
+      bank_iv[b][i]    = 0;
+    end
+
+    // List A in bank 1: entry i opens class i mod 8 alone, so every open
+    // run is one entry long
+    cycle = 0;
+    for (int i = 0; i < 64; i++) begin
+      list_gates[i] = 8'(1 << (i % 8));
+      list_iv[i] = $urandom_range(400, 900);
+      cycle += list_iv[i];
+      bank_gates[1][i] = list_gates[i];
+      bank_iv[1][i] = list_iv[i];
+    end
+    load_list(64);
+    check_readback();
+    change_request(0, int'(cycle), 64, t_req);
+    sw = expected_switch(0, cycle, t_req);
+    await_switch(sw, 40000);
+    gate_model.load(sw, cycle, 64, list_gates, list_iv);
+
+    // The longest class 5 window is its longest entry. The longest frame
+    // kept has ceil(0.8 (len + 24)) + 128 + 32 <= longest.
+    longest = 0;
+    for (int i = 5; i < 64; i += 8) if (list_iv[i] > longest) longest = list_iv[i];
+    keep_len = 60;
+    while ((4 * (keep_len + 1 + 24) + 4) / 5 + 160 <= longest) keep_len++;
+    $display("class 5 longest window %0d ns, longest frame kept %0d bytes", longest, keep_len);
+    f = make_frame(keep_len, 5, 0, 0);
+    send_seq(f);
+    f = make_frame(keep_len + 1, 5, 0, 0);
+    f.expect_drop = 1;
+    send_seq(f);
+    wait_drained(200000);
+    traffic(150, 200, 20, 60);
+    wait_drained(400000);
+
+    // List B in bank 0 with random gates, its last entry cut by the cycle
+    cycle = 0;
+    for (int i = 0; i < 64; i++) begin
+      list_gates[i] = 8'($urandom()) | 8'(1 << (i % 8));
+      list_iv[i] = $urandom_range(400, 900);
+      cycle += list_iv[i];
+      bank_gates[0][i] = list_gates[i];
+      bank_iv[0][i] = list_iv[i];
+    end
+    cycle -= 150;
+    load_list(64);
+    check_readback();
+
+    // The table of list B is built while list A carries traffic. That
+    // traffic drains well before the switch 400 us later.
+    base = longint'(local_time.ns) + 400000;
+    change_request(base, int'(cycle), 64, t_req);
+    sw = expected_switch(base, cycle, t_req);
+    traffic(100, 200, 20, 60);
+    wait_drained(100000);
+    await_switch(sw, 200000);
+    gate_model.load(sw, cycle, 64, list_gates, list_iv);
+    if (qbv_status.oper_bank != 1'b0) begin
+      $display("ERROR: oper bank after the second switch expected 0 seen 1");
+      errors++;
+    end
+    traffic(150, 200, 20, 60);
+    wait_drained(400000);
+    check_readback();
+  endtask
+
   // Minimum frames back to back with the slowest buffer: 10 Gb/s needs one
   // 60-byte frame (84 bytes on the wire) every 24.2 clocks
   task automatic test_rate();
@@ -1511,6 +1613,7 @@ module tb_egate;
       "reset":        test_reset();
       "pending":      test_pending();
       "rate":         test_rate();
+      "banks":        test_banks();
       default: begin
         $display("ERROR: test name expected a known test seen %s", test_name);
         errors++;
