@@ -1,12 +1,16 @@
-# OpenROAD flow configuration of the full-size block on ASAP7
+# ASAP7 synthesis of abt_top or of one unit
 export PLATFORM            = asap7
-export DESIGN_NAME         = abt_top
-export DESIGN_NICKNAME     = abt_top
+export DESIGN_NAME        ?= abt_top
+export DESIGN_NICKNAME     = $(DESIGN_NAME)
 
-SYN_DIR                   := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+SYN_DIR                   := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 REPO_DIR                  := $(abspath $(SYN_DIR)/..)
 
-export VERILOG_FILES       = $(addprefix $(REPO_DIR)/,$(shell grep -v '^\s*\(#\|$$\)' $(REPO_DIR)/rtl/abt_top.f))
+# run_synth.sh points these at its copy of the sources
+SOURCE_DIR                ?= $(REPO_DIR)
+FILE_LIST                 ?= $(SOURCE_DIR)/rtl/abt_top.f
+
+export VERILOG_FILES       = $(addprefix $(SOURCE_DIR)/,$(shell grep -v '^\s*\(#\|$$\)' $(FILE_LIST)))
 export SDC_FILE            = $(SYN_DIR)/constraints.sdc
 
 export SYNTH_HDL_FRONTEND  = slang
