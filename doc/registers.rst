@@ -444,9 +444,9 @@ Quotas
 Each direction has one register per class c (0 to 7), in cells of 64
 bytes. A frame is charged to its class reservation first and then to the
 shared pool up to the shared limit. The eight reservations of a direction
-may add up to at most 1,904 cells (2,048 less the 144-cell in-flight
-reserve of one 9,212-byte frame), so a write that would exceed this is
-refused.
+may add up to at most 1,901 cells (2,048 less the 147-cell in-flight
+reserve that the buffer manager keeps for the frame being written), so a
+write that would exceed this is refused.
 
 .. list-table::
    :header-rows: 1

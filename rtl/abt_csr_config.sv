@@ -35,7 +35,7 @@ module abt_csr_config
   localparam logic [32:0] HoldRangeMax = 33'(Slots * SlotNs - 2 * SlotNs);
   localparam logic [SlotLimitW-1:0] SlotLimitMax = SlotLimitW'(SorterEntries / 2);
   localparam logic [15:0] ForwardLimitMax = 16'd16384;
-  localparam logic [SumW-1:0] ReserveSumMax = SumW'(Cells - abt_cells(LenW'(MaxLenLimit)));
+  localparam logic [SumW-1:0] ReserveSumMax = SumW'(Cells - InFlightReserve);
 
   // Reset values
   localparam logic [31:0] BridgeDelayReset = 32'd300_000;

@@ -35,6 +35,11 @@ package abt_pkg;
   localparam int unsigned MaxLenReset = 9212;
   localparam int unsigned MaxLenLimit = 9212;
   localparam int unsigned TrailerBytes = 16;
+
+  // Cells kept back for the frame being written: a MaxLenLimit frame, the
+  // free list's last cell, which the prefetcher never takes, and the two
+  // cells the next frame can take before a dropped chain is back on the list
+  localparam int unsigned InFlightReserve = (MaxLenLimit + CellBytes - 1) / CellBytes + 1 + 2;
   localparam logic [3:0] TrailerVersion = 4'd1;
 
   // Ethernet and gPTP constants

@@ -482,7 +482,7 @@ package csr_model_pkg;
       if (addr >= E2R_QUOTA && addr < R2E_QUOTA + 12'h20) begin
         dir = (addr >= R2E_QUOTA) ? 1 : 0;
         tclass = int'((addr - (dir ? R2E_QUOTA : E2R_QUOTA)) >> 2);
-        return reserve_sum(dir) - 32'(reserve[dir][tclass]) + 32'(data[11:0]) <= 1904;
+        return reserve_sum(dir) - 32'(reserve[dir][tclass]) + 32'(data[11:0]) <= 1901;
       end
       return 1;
     endfunction

@@ -112,19 +112,19 @@ task automatic test_errors();
   write_reg(TBASE_INCR_INT, 32'd3, err);
   expect_err(1'b0, err, "increment of 3 ns");
 
-  // Reservation sums: R2E class 7 holds 1,570, so 334 more fit
-  write_reg(R2E_QUOTA, {4'b0, 12'd100, 4'b0, 12'd334}, err);
-  expect_err(1'b0, err, "R2E reservations at 1,904");
+  // Reservation sums: R2E class 7 holds 1,570, so 331 more fit
+  write_reg(R2E_QUOTA, {4'b0, 12'd100, 4'b0, 12'd331}, err);
+  expect_err(1'b0, err, "R2E reservations at 1,901");
   write_reg(R2E_QUOTA + 12'h4, {4'b0, 12'd100, 4'b0, 12'd1}, err);
-  expect_err(1'b1, err, "R2E reservations at 1,905");
+  expect_err(1'b1, err, "R2E reservations at 1,902");
   write_reg(R2E_QUOTA + 12'h1C, {4'b0, 12'd2047, 4'b0, 12'd1571}, err);
   expect_err(1'b1, err, "R2E class 7 one cell more");
   write_reg(R2E_QUOTA, {4'b0, 12'd5, 4'b0, 12'd0}, err);
   expect_err(1'b0, err, "R2E class 0 back to 0");
-  write_reg(E2R_QUOTA + 12'h8, {4'b0, 12'd0, 4'b0, 12'd501}, err);
-  expect_err(1'b1, err, "E2R reservations at 1,905");
-  write_reg(E2R_QUOTA + 12'h8, {4'b0, 12'd0, 4'b0, 12'd500}, err);
-  expect_err(1'b0, err, "E2R reservations at 1,904");
+  write_reg(E2R_QUOTA + 12'h8, {4'b0, 12'd0, 4'b0, 12'd498}, err);
+  expect_err(1'b1, err, "E2R reservations at 1,902");
+  write_reg(E2R_QUOTA + 12'h8, {4'b0, 12'd0, 4'b0, 12'd497}, err);
+  expect_err(1'b0, err, "E2R reservations at 1,901");
 
   // Read-only registers
   foreach (all_addrs[i]) begin

@@ -1,0 +1,496 @@
+abt_bufm
+========
+
+abt_bufm holds the frames of one direction. It is instantiated twice:
+``u_e2r_bufm`` between Ethernet parse and stamp, and ``u_r2e_bufm`` between
+radio parse and seq, hold and egate. Parse writes a frame beat by beat, and
+bufm stores it in 64-byte cells taken from a free list. At the frame's last
+beat bufm decides whether the frame's class may keep those cells. An
+admitted frame is handed on as a descriptor, and a dropped or aborted frame
+gives its cells straight back. Later a reader (stamp or egate) asks for the
+frame by its head cell and gets the descriptor and the beats, or asks for it
+to be discarded. The chain of cells goes back to the free list in one link
+write, whatever its length.
+
+The write port can never stall parse, so every queue on the write side is
+sized for one beat a cycle and asserted never to overflow.
+
+Structure
+---------
+
+::
+
+   parse_bufm_* --> write port --------------------> data RAM <-------- read engine --> bufm_rdesc_*
+                    gather 4 beats/row   row writes  4096 x 256 row reads  lookup,        bufm_beat_*
+                    take cell per 2 rows             (turns)              chain walk,
+                      |    ^       |                                      row FIFO, beats
+                      |    |       +--> frame table (at commit) ------------^    |
+                      |    |                                                     |
+                      |  prefetch FIFO <-- free list (link RAM) <-- splice       |
+                      |    4 cells         head, tail, count          ^          |
+                      v                                               |          |
+                    end FIFO --> admission slot --> commit FIFO --> bufm_commit_*|
+                                 (decide, apply)                      |          |
+                                      |  drop: chain -----------> free arbiter <-+
+                                      +<-- class credit <-- splice    ^
+                                                                      |
+                                                   free_valid/free_req[1:0]
+
+The unit is split into the write port (``abt_bufm_write``), the free list
+with the link RAM and the prefetch FIFO (``abt_bufm_freelist``), admission
+(``abt_bufm_admit``), the free-request arbiter (``abt_bufm_free_arb``), the
+read engine (``abt_bufm_read`` and ``abt_bufm_read_beat``) and the data RAM
+with its port arbiter (``abt_bufm_data``). The frame table sits in the top
+module ``abt_bufm``. Shared types are in ``abt_bufm_pkg``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``NumCells``
+     - param
+     - Cells in the buffer, 2,048 in the block and 16 in the proof. A power
+       of two. Pointers inside the unit are ``$clog2(NumCells)`` bits wide,
+       and the low bits of every ``CellW`` field are used.
+   * - ``init_done``
+     - out
+     - High once the free list is built, ``NumCells`` cycles after reset,
+       and stays high until the next reset.
+   * - ``quota_cfg``
+     - in
+     - Class reservations and shared limits in cells (see Admission).
+   * - ``parse_bufm_valid``, ``parse_bufm_beat``
+     - in
+     - One beat a cycle at most, no backpressure. Must stay low until
+       ``init_done``.
+   * - ``parse_bufm_commit``, ``parse_bufm_desc``
+     - in
+     - Valid with the beat whose ``last`` is set. Commit 1 keeps the frame,
+       0 aborts it. ``head`` and ``tail`` of the descriptor are ignored.
+   * - ``bufm_commit_valid/ready/desc``
+     - out
+     - Admitted frames in order of their last beats, with ``head`` and
+       ``tail`` filled. A four-entry FIFO absorbs short stalls.
+   * - ``reader_req_valid/ready/head/discard``
+     - in
+     - Request for a committed frame by its head cell. A two-entry FIFO
+       takes requests ahead of the frame being read.
+   * - ``bufm_rdesc_valid/ready``, ``bufm_rdesc``
+     - out
+     - Frame-table descriptor of each request with ``discard`` 0, in
+       request order.
+   * - ``bufm_beat_valid/ready``, ``bufm_beat``
+     - out
+     - Beats of those frames in request order, ``last`` on the final beat
+       and ``keep`` rebuilt from the length.
+   * - ``free_valid/ready[1:0]``, ``free_req[1:0]``
+     - in
+     - Return of a committed frame that will not be read (seq and hold
+       drops). Tied off in ``u_e2r_bufm``.
+   * - ``bufm_csr_drop_valid``
+     - out
+     - One-cycle pulse per committed frame dropped for lack of buffer
+       (reason ``DropNoBuffer``).
+   * - ``bufm_csr_free_cells``
+     - out
+     - Cells owned by no frame: the free list plus the prefetch FIFO.
+
+Cells and RAMs
+--------------
+
+A cell is 64 bytes, two 256-bit rows of the data RAM. Row ``2c`` holds bytes
+0 to 31 of cell ``c`` and row ``2c + 1`` bytes 32 to 63. A frame starts at
+byte 0 of its head cell and fills its cells in chain order, so byte ``n`` of
+a frame is in the ``n / 64``-th cell of the chain, row half ``(n / 32) % 2``,
+lane ``(n / 8) % 4`` of that row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - RAM
+     - Size (full build)
+     - Contents
+   * - data
+     - 4,096 x 256
+     - Frame bytes, 32 per row. Sixteen 256x256 macros.
+   * - cell link
+     - 2,048 x 11
+     - Next cell of a frame's chain, and of the free list. One 2048x39
+       macro.
+   * - frame table
+     - 2,048 x 139
+     - The descriptor less its head, indexed by head cell. Four 2048x39
+       macros side by side.
+
+The link entry of a chain's last cell is never written by the write port.
+Its value only matters once the cell is the tail of the free list, where the
+next splice writes it.
+
+After reset the free list is built by writing ``link[i] = i + 1`` for every
+cell, one per cycle. The list then runs from cell 0 to cell ``NumCells - 1``
+with all cells in it, and ``init_done`` rises.
+
+Write port
+----------
+
+Beats are gathered into a row register, four beats to a row. The fourth beat
+completes the row and goes straight into the row write together with the
+three gathered ones, so the row register holds only three beats. A row is
+also written at a committed last beat, partly filled. An aborted frame does
+not write its last partial row. Whole rows are written because the macros
+have no write mask. Row writes wait in a four-entry FIFO for the data RAM.
+
+A cell is taken from the prefetch FIFO when the first row of that cell is
+written, at beat ``8k + 3`` of the frame for its ``k``-th cell, or at a
+committed last beat that falls earlier. Taking a cell other than the first
+loads one pending link write (previous cell to new cell) that the link RAM
+grants in the next cycle. A frame aborted within its first four beats takes
+no cell at all.
+
+If the prefetch FIFO is empty when a cell is needed, the frame is marked
+no-buffer. It writes no more rows and takes no more cells, and its remaining
+beats are discarded. This cannot happen while the reservations leave the
+in-flight reserve free (see below), and the checker asserts that.
+
+At the last beat the write port pushes one end event into a four-entry FIFO
+for admission: commit, abort or no-buffer, with the head, tail and cell
+count. An aborted frame that took no cell pushes nothing. A committed frame
+also writes its frame-table entry in the next cycle, before admission has
+decided, because a dropped frame's entry is never read.
+
+Free list and prefetch
+----------------------
+
+The free list in RAM is kept as head, tail and count registers. A prefetch
+reads ``link[head]`` to learn the next head and moves the old head into a
+four-cell prefetch FIFO. It starts only when the list holds at least two
+cells, so the tail cell always stays in the list. The new head comes back
+one cycle later, so prefetches are at most every other cycle, which is four
+times the rate at which the write port takes cells.
+
+A chain (head ``h``, tail ``t``, ``n`` cells) is freed by a splice: one
+write of ``link[tail] = h``, then ``tail = t`` and ``count += n``. Because
+the prefetcher never holds the tail, the splice and the write port can never
+both own the link entry being written.
+
+Link RAM port
+~~~~~~~~~~~~~
+
+The link RAM has one port shared in fixed priority, one access a cycle:
+
+1. initialization writes (only before ``init_done``)
+2. the write port's chain link (always granted, asserted)
+3. the read engine's chain walk
+4. a prefetch while fewer than two cells are prefetched
+5. a splice (a credited chain also needs room in the credit FIFO)
+6. any other prefetch
+
+With 65-byte frames at full rate both ways, a frame of two cells costs two
+prefetch reads, one chain link, one walk read and one splice, five accesses
+every nine cycles. The testbench measures 55.6 % of cycles. The write port
+never writes the last cell's link and the read engine never reads it, which
+is why this is below the seven accesses in nine cycles (78 %) that the
+architecture budgets.
+
+Admission
+---------
+
+Admission runs one event at a time through a two-cycle slot. The first cycle
+decides from registered headroom values, and the second applies the change
+to the class counters and registers the new headroom, so every decision sees
+all earlier charges and credits. Events are frame ends from the write port
+and credits of spliced committed chains. A frame end goes first when both
+wait, provided the commit FIFO has room and the previous dropped chain has
+left for the arbiter. Otherwise the credit goes.
+
+For each class ``c`` the counters are ``reserve_used[c]``,
+``shared_used[c]`` and, for all classes, ``pool_used``. The shared pool is
+
+   pool = NumCells - InFlightReserve - sum of quota_cfg.reserve[c]
+
+(0 if that is negative), recomputed over three pipeline stages from the
+configuration. A committed frame of ``n`` cells in class ``c`` is charged
+
+   to_reserve = min(n, reserve[c] - reserve_used[c])
+   to_shared = n - to_reserve
+
+and admitted if ``shared_used[c] + to_shared <= shared_limit[c]`` and
+``pool_used + to_shared <= pool``. Otherwise it is dropped with one
+``bufm_csr_drop_valid`` pulse and its chain goes to the arbiter. A
+no-buffer frame that parse committed is dropped the same way, and an
+aborted frame is only freed, without a pulse.
+
+A credit of ``n`` cells takes them from the class's shared count first,
+then from its reservation. The split held by a class therefore depends only
+on its total ``T``: ``reserve_used = min(T, reserve)``, which the testbench
+model relies on.
+
+Example. Class 3 has ``reserve = 100`` and ``shared_limit = 50``, the pool
+is 500 cells of which other classes use 480, and class 3 holds ``T = 90``.
+A 1,500-byte frame needs 24 cells. Ten go to the reservation and 14 to the
+shared pool. The 14 cells are within the class limit of 50, and
+480 + 14 = 494 is within the pool, so the frame is admitted with
+``reserve_used = 100`` and ``shared_used = 14``. A second such frame needs
+24 shared cells. 14 + 24 = 38 is still within the class limit, but
+494 + 24 = 518 exceeds the pool, so the frame is dropped and its 24 cells go
+back to the free list. If class 3 then frees a 24-cell frame, the credit
+takes 14 cells from its shared count and 10 from its reservation, which
+leaves ``T = 90`` as before.
+
+In-flight reserve
+~~~~~~~~~~~~~~~~~
+
+Charged cells never exceed ``NumCells - InFlightReserve``. The write port
+takes cells before the class of a frame is known, so the reserve must let a
+MAX_LEN frame be written when every other cell is charged. It is
+
+   InFlightReserve = 144 + 1 + 2 = 147 cells
+
+144 cells hold a 9,212-byte frame. One more is the free list's tail, which
+the prefetcher never takes. Two more cover the cells a frame can take before
+the chain of the frame just before it is back in the list. That earlier
+frame, if it was aborted or dropped, can hold up to 144 uncharged cells that
+are not yet reusable when the new frame starts.
+
+The worst case is a dropped jumbo followed at once by another. The reader is
+stopped and small frames fill the buffer until 2,048 - 147 = 1,901 cells
+are charged, leaving 147 free. A 9,212-byte frame J1 arrives and takes 144
+of them, and admission drops it, so 3 cells remain in the list and the
+prefetch FIFO, one of them the tail. J2 starts in the cycle after J1's last
+beat. It takes its first cell at its beat 3 and its second at beat 11, both
+from the two usable cells. J1's drop is decided two cycles after its last
+beat, its chain reaches the arbiter in the cycle after that with the highest
+priority, and it is spliced and prefetchable within about ten cycles, well
+before J2's third cell at beat 19. The unit testbench runs this case, with an
+aborted jumbo as J1 too, and sees at least 3 free cells at all times and no
+no-buffer mark. With a reserve of 144 the same fill leaves 1,904 charged
+cells and 144 free, of which the prefetcher can take only 143, so a single
+jumbo would already be cut.
+
+Software must keep the sum of the reservations at or below
+``NumCells - 147`` (1,901 cells). With larger reservations the pool is 0 and
+frames can run out of cells while being written, which is then reported as a
+no-buffer drop.
+
+Free arbiter
+------------
+
+Chains come back from four places: admission (dropped and aborted frames,
+never charged), the read engine (sent and discarded frames) and the two free
+ports (two-entry FIFO each). Admission's chain always goes first, because
+the in-flight reserve counts on it. The other three share the rest round
+robin. The winner waits in one output register for its splice, and a
+charged chain is spliced only when its credit can be queued. The credit is
+applied in the admission slot after the splice, so cells are never counted
+free by admission before they are back in the list.
+
+Read engine
+-----------
+
+A request looks up the frame table at its head cell, one request every two
+cycles. With ``discard`` 1 the chain goes to the arbiter at once. Otherwise
+the descriptor goes into a two-entry descriptor FIFO for ``bufm_rdesc`` and
+the frame into a two-entry job FIFO for the row engine.
+
+The row engine takes one job at a time and issues its row reads in order,
+``ceil(len / 32)`` of them, while the row FIFO (four rows) has room counting
+the read in flight. It walks the chain one cell ahead: as soon as a cell is
+current, it reads that cell's link. The second row of a cell is issued only
+when the next cell is known or arriving. When the last row read of a frame
+is issued, the chain (head, tail, ``abt_cells(len)``, class) goes to the
+arbiter, and the next job starts in the same cycle. A freed cell is
+therefore never rewritten before its read, because a row is read one cycle
+after its issue and a freed cell needs a splice, a prefetch, a take and a
+row write before it is written again.
+
+The beat side splits rows into beats through a two-entry beat FIFO. A
+frame's first beat waits until two of its rows are in the row FIFO or
+landing, or its only row is. From then on a row is read at least every four
+cycles while each lasts four beats, so the beats of a frame follow each
+other with no gap whenever ``bufm_beat_ready`` is high. Bytes past the
+frame's length in its last beat have no defined value.
+
+Latencies
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Path
+     - Cycles
+   * - reset released to ``init_done``
+     - ``NumCells`` (2,048)
+   * - last beat to ``bufm_commit_valid``, admission slot idle
+     - 3
+   * - last beat to ``bufm_csr_drop_valid``, admission slot idle
+     - 2
+   * - request handshake to first beat valid, read side idle (measured)
+     - 8
+   * - the same with 65-byte frames at full rate both ways (measured)
+     - 10 at most
+   * - cell taken from the prefetch FIFO, frame's ``k``-th cell
+     - beat ``8k + 3``
+
+A reader that must start a frame on its port without a gap inside it needs
+no lead of its own beyond waiting for the first beat: once
+``bufm_beat_valid`` is high for a frame, every following beat of that frame
+is valid in the next cycle. A reader that wants the first beat at a given
+cycle must request the frame at least 10 cycles ahead when nothing is
+queued before it, plus the remaining beats of any frame still in the read
+engine.
+
+Rates
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Case (testbench ``bufm_rate``)
+     - Measured
+   * - 65-byte frames in and out at once
+     - 1.000 beat per cycle each way, one frame every 9 cycles
+   * - 60-byte frames in and out at once
+     - 1.000 beat per cycle each way, one frame every 8 cycles
+   * - 9,212-byte frames in and out at once
+     - 1.000 beat per cycle each way
+   * - data RAM use with 65-byte frames
+     - 66.7 % of cycles (3 writes, 3 reads per 9)
+   * - link RAM use with 65-byte frames
+     - 55.6 % of cycles (5 accesses per 9)
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests
+     - Outcome
+   * - Row write and row read on the data RAM
+     - They take turns while both wait. A side alone gets every cycle.
+   * - Commit write and lookup on the frame table
+     - The write goes, the lookup retries next cycle.
+   * - Splice while a prefetch is in flight
+     - The prefetch reads ``link[head]`` with at least two cells in the
+       list, and the splice writes ``link[tail]`` in a later cycle. The two
+       entries differ, so neither sees the other. With one cell in the list
+       (head equal to tail) the prefetcher waits, and reads the spliced link
+       at the earliest one cycle after the splice wrote it.
+   * - Splice of a chain while the write port takes the list's last cell
+     - Cannot happen: the list's last cell is never prefetched.
+   * - Free of a class while a frame of that class is admitted
+     - Both events need the admission slot. The frame end goes first and is
+       judged without that credit. The credit is applied in the next slot,
+       two cycles later.
+   * - Dropped chain, read-engine chain and free-port chains at the arbiter
+     - The dropped chain goes first, the others round robin.
+   * - Discard and end of a sent frame in the read engine
+     - The sent frame's chain is queued first, the discard one cycle later.
+   * - Take from and refill of the prefetch FIFO in one cycle
+     - Both happen.
+   * - Splice and take in one cycle
+     - ``bufm_csr_free_cells`` adds the chain and subtracts the cell.
+   * - Request for a frame whose commit is still being written
+     - Cannot happen: a frame is handed on three cycles after its last
+       beat, and its table entry is written in the first of them.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/bufm``) drives parse beats with idle cycles
+inside frames, takes commits with random stalls, and hands every committed
+frame back by a read, a discard or one of the free ports, with backpressure
+on every output. Each frame's bytes are a function of its number, so every
+byte read back is checked, along with ``keep``, ``last`` and the read
+descriptor. Admission is checked against a model of the class totals that
+the testbench keeps from the specification. A credit lands at a time the
+testbench can only bound, so a decision that differs between the fewest and
+the most credits possible is accepted either way and counted. At the end of
+every test the buffer is drained and ``bufm_csr_free_cells`` must be 2,048.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - Content
+   * - ``bufm_random``, ``_s2``, ``_s3``
+     - 3,000 frames of 1 to 9,212 bytes with aborts, generous quotas, then
+       1,500 frames with tight quotas and half the cycles stalled
+   * - ``bufm_jumbo``
+     - The full-buffer jumbo case of the in-flight reserve, with a dropped
+       and an aborted jumbo each followed at once by another
+   * - ``bufm_rate``
+     - 65-byte, 60-byte and 9,212-byte frames back to back in and out, and
+       the read lead of a frame alone
+   * - ``bufm_nobuf``
+     - Reservations larger than the buffer, so that the write port runs out
+       of cells and marks frames no-buffer
+   * - ``bufm_reset``
+     - Reset in the middle of traffic, requests and frees offered in the
+       first cycles after it, then traffic again
+
+Assertions and proof
+--------------------
+
+The bound checker (``abt_bufm_checker``) keeps an owner for every cell (free
+list, prefetch FIFO, or the chain of a frame) and asserts that each move takes
+a cell from where it is: a prefetch from the list and never its tail, a take
+from the prefetch FIFO, a splice of a whole chain with its exact cell count.
+It also asserts that the design's list count, prefetch count and
+``bufm_csr_free_cells`` equal the cells in those places, that the write side
+FIFOs never overflow, that the outputs hold still while stalled, that a frame
+has no gap once started, that charged cells stay within the buffer less the
+reserve, and that the write port never runs out of cells while the
+reservations are within bounds.
+
+The SymbiYosys proof (``dv/formal/bufm``, run by ``run.sh``) checks the
+same properties at 16 cells as immediate assertions over auxiliary state in
+``abt_bufm_formal``. Every cell carries its owner, and a cell of the free
+list also its place in the list, a cell of a frame its chain and its place
+in the chain. Besides the properties above, the checker asserts the
+invariants that an induction needs: the free list is linked in order from
+head to tail, every chain is linked in order (counting the write port's
+pending link), the FIFO pointers agree with their fill levels, the write
+port's cell count agrees with the beats sent, the frame table describes
+every committed frame, and every place that holds a frame (FIFOs,
+registers, frames held outside) names a whole chain that no other place
+names.
+
+The proof build differs from the block in three ways. The data RAM is
+abstracted: its read data are unconstrained, because no property depends on
+frame bytes. The link RAM and the frame table use a stand-in for the RAM
+wrapper with the same behaviour that keeps each word in a register of its
+own, so that the checker can read it. The quotas are arbitrary but fixed
+for a run, and descriptor fields other than length and class are tied to
+zero. The environment gives frame lengths that match their beat count, at
+most 9,212 bytes, and hands back only frames it holds, each once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Task
+     - Result
+   * - ``bmc``
+     - Pass, bounded, depth 30 (the free list is built in the first 16
+       cycles, so about 14 cycles of traffic). About 10 minutes here.
+   * - ``cover``
+     - All five cover points reached by cycle 25: a drop, a splice of a
+       dropped and of a credited chain, a splice while a prefetch is in
+       flight, and a second cell taken by a frame.
+   * - ``prove``
+     - k-induction at depth 1. Undecided: the solver had not finished after
+       40 minutes, so the proof is bounded only. Earlier runs with fewer
+       invariants gave induction counterexamples from unreachable states,
+       each closed by the invariants listed above.
