@@ -1,5 +1,5 @@
 abt_bufm
-========
+~~~~~~~~
 
 abt_bufm holds the frames of one direction. It is instantiated twice:
 ``u_e2r_bufm`` between Ethernet parse and stamp, and ``u_r2e_bufm`` between
@@ -16,7 +16,7 @@ The write port can never stall parse, so every queue on the write side is
 sized for one beat a cycle and asserted never to overflow.
 
 Structure
----------
+^^^^^^^^^
 
 ::
 
@@ -44,7 +44,7 @@ with its port arbiter (``abt_bufm_data``). The frame table sits in the top
 module ``abt_bufm``. Shared types are in ``abt_bufm_pkg``.
 
 Ports
------
+^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -102,7 +102,7 @@ Ports
      - Cells owned by no frame: the free list plus the prefetch FIFO.
 
 Cells and RAMs
---------------
+^^^^^^^^^^^^^^
 
 A cell is 64 bytes, two 256-bit rows of the data RAM. Row ``2c`` holds bytes
 0 to 31 of cell ``c`` and row ``2c + 1`` bytes 32 to 63. A frame starts at
@@ -138,7 +138,7 @@ cell, one per cycle. The list then runs from cell 0 to cell ``NumCells - 1``
 with all cells in it, and ``init_done`` rises.
 
 Write port
-----------
+^^^^^^^^^^
 
 Beats are gathered into a row register, four beats to a row. The fourth beat
 completes the row and goes straight into the row write together with the
@@ -166,7 +166,7 @@ also writes its frame-table entry in the next cycle, before admission has
 decided, because a dropped frame's entry is never read.
 
 Free list and prefetch
-----------------------
+^^^^^^^^^^^^^^^^^^^^^^
 
 The free list in RAM is kept as head, tail and count registers. A prefetch
 reads ``link[head]`` to learn the next head and moves the old head into a
@@ -181,7 +181,7 @@ the prefetcher never holds the tail, the splice and the write port can never
 both own the link entry being written.
 
 Link RAM port
-~~~~~~~~~~~~~
+"""""""""""""
 
 The link RAM has one port shared in fixed priority, one access a cycle:
 
@@ -200,7 +200,7 @@ is why this is below the seven accesses in nine cycles (78 %) that the
 architecture budgets.
 
 Admission
----------
+^^^^^^^^^
 
 Admission runs one event at a time through a two-cycle slot. The first cycle
 decides from registered headroom values, and the second applies the change
@@ -245,7 +245,7 @@ takes 14 cells from its shared count and 10 from its reservation, which
 leaves ``T = 90`` as before.
 
 In-flight reserve
-~~~~~~~~~~~~~~~~~
+"""""""""""""""""
 
 Charged cells never exceed ``NumCells - InFlightReserve``. The write port
 takes cells before the class of a frame is known, so the reserve must let a
@@ -280,7 +280,7 @@ frames can run out of cells while being written, which is then reported as a
 no-buffer drop.
 
 Free arbiter
-------------
+^^^^^^^^^^^^
 
 Chains come back from four places: admission (dropped and aborted frames,
 never charged), the read engine (sent and discarded frames) and the two free
@@ -292,7 +292,7 @@ applied in the admission slot after the splice, so cells are never counted
 free by admission before they are back in the list.
 
 Read engine
------------
+^^^^^^^^^^^
 
 A request looks up the frame table at its head cell, one request every two
 cycles. With ``discard`` 1 the chain goes to the arbiter at once. Otherwise
@@ -318,7 +318,7 @@ other with no gap whenever ``bufm_beat_ready`` is high. Bytes past the
 frame's length in its last beat have no defined value.
 
 Latencies
----------
+^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -348,7 +348,7 @@ queued before it, plus the remaining beats of any frame still in the read
 engine.
 
 Rates
------
+^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -368,7 +368,7 @@ Rates
      - 55.6 % of cycles (5 accesses per 9)
 
 Where requests meet
--------------------
+^^^^^^^^^^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -405,7 +405,7 @@ Where requests meet
        beat, and its table entry is written in the first of them.
 
 Verification
-------------
+^^^^^^^^^^^^
 
 The unit testbench (``dv/unit/bufm``) drives parse beats with idle cycles
 inside frames, takes commits with random stalls, and hands every committed
@@ -441,7 +441,7 @@ every test the buffer is drained and ``bufm_csr_free_cells`` must be 2,048.
        first cycles after it, then traffic again
 
 Assertions and proof
---------------------
+^^^^^^^^^^^^^^^^^^^^
 
 The bound checker (``abt_bufm_checker``) keeps an owner for every cell (free
 list, prefetch FIFO, or the chain of a frame) and asserts that each move takes

@@ -1,5 +1,5 @@
 abt_egate
-=========
+~~~~~~~~~
 
 abt_egate is the last unit of the radio-to-Ethernet path. Frames from seq
 arrive as ordinary entries and frames from hold arrive as time-gated
@@ -15,7 +15,7 @@ The only drop is a frame that can never fit the open window of its class
 (``DropGateWindow``).
 
 Structure
----------
+^^^^^^^^^
 
 ::
 
@@ -43,7 +43,7 @@ abt_egate_tx.sv            staging, release, correction, closing beat
 =========================  ============================================================
 
 Ports
------
+^^^^^
 
 =============================  =====  ====================================================
 port                           dir    meaning
@@ -73,7 +73,7 @@ Sync and VLAN flags. Stream, sequence number and ingress time are taken
 from ``bufm_egate_rdesc`` when the frame is read.
 
 Class queues
-------------
+^^^^^^^^^^^^
 
 Each class has a head, a tail and an empty flag in flops. The next
 pointers sit in a ``NumCells`` x 11 RAM and the per-frame entry in a
@@ -102,7 +102,7 @@ sees ``ready`` low for at most a few clocks at a time. Both ``ready``
 outputs stay low until ``init_done``.
 
 Selection
----------
+^^^^^^^^^
 
 A frame is committed when egate requests it from bufm, because bufm
 delivers frames in request order. Selection therefore commits at most one
@@ -125,7 +125,7 @@ is never idle for a scheduled frame for longer than the lead time plus
 the fetch.
 
 Guard band
-----------
+^^^^^^^^^^
 
 A frame may start only if it leaves the wire before its gate next closes,
 counting every following entry in which the gate stays open, in this cycle
@@ -153,7 +153,7 @@ The cycle engine reads a row with the entry itself, so gates and close
 instants change together and no search follows an entry change.
 
 Gate-window drop
-----------------
+^^^^^^^^^^^^^^^^
 
 A frame longer than the longest open window of its class can never pass
 the guard band and would block its queue for ever. A head is dropped when
@@ -174,7 +174,7 @@ is 6,026 bytes (4,840 + 128 + 32 = 5,000 ns). A 9,212-byte frame needs
 7,390 + 128 ns and is dropped.
 
 Gate control list
------------------
+^^^^^^^^^^^^^^^^^
 
 The list has 64 entries of ``gates[7:0]`` and ``interval`` (ns) in two
 banks. ``csr_qbv_ctl.entry_write`` writes ``entry`` at ``entry_index`` of
@@ -229,7 +229,7 @@ The smallest macros are 256 rows deep, so each 128-row array uses the low
 half of its macros.
 
 Change requests
----------------
+^^^^^^^^^^^^^^^
 
 ``change_request`` latches ``base_time``, ``cycle_time`` and
 ``list_length``, sets ``change_pending`` and starts two computations, the
@@ -259,7 +259,7 @@ is 1,700,000,000,867,968,428 ns gives T' = ...867,972,524 ns and a switch at
 instant by 5 to 8 ns.
 
 Steps and realignment
----------------------
+^^^^^^^^^^^^^^^^^^^^^
 
 A step moves local time, so the running cycle must be found again. In the
 clock after ``tbase_step.valid`` the engine stops, holds the gates and
@@ -275,7 +275,7 @@ entry k. The testbench measured 85 to 97 clocks for single steps of
 start a frame.
 
 Release
--------
+^^^^^^^
 
 A time-gated frame is committed up to 160 ns before S, so its first cell
 is in the staging FIFO (24 beats) well before S. The first beat of a frame
@@ -307,7 +307,7 @@ measured 20.96 clocks per 60-byte frame, where 10 Gb/s needs one every
 24.2 clocks (84 bytes on the wire).
 
 Correction
-----------
+^^^^^^^^^^
 
 The correctionField of a Sync (``flags.sync``) is at bytes 22 to 29 of an
 untagged frame and 26 to 33 of a tagged one, big-endian, signed, in units of
@@ -343,7 +343,7 @@ For example, with a field of 1.5 ns (0x18000), an ingress time of
 (0x205C000).
 
 Start-up
---------
+^^^^^^^^
 
 After ``init_done`` and before any frame, egate sends one closing beat:
 ``tlast`` = 1, ``tuser[0]`` = 1 (abort), ``tkeep`` = 8'h01, data zero. A
@@ -352,7 +352,7 @@ its first half to the next frame. The abort flag makes the MAC discard
 whatever frame is open. ``egate_csr_sent`` does not pulse for this beat.
 
 Where requests meet
--------------------
+^^^^^^^^^^^^^^^^^^^
 
 =====================================================  ============================================================
 case                                                   outcome
@@ -375,14 +375,14 @@ switch or step between a frame's request and start     the frame leaves as commi
 =====================================================  ============================================================
 
 Limits
-------
+^^^^^^
 
 * ``cycle_time`` must be below 2\ :sup:`30` ns and ``list_length`` 1 to 64.
 * A time-gated frame must reach the head of its queue within 2\ :sup:`31`
   ns of S for the 32-bit compares.
 
 Verification
-------------
+^^^^^^^^^^^^
 
 The testbench (``dv/unit/egate``) contains behavioural models of bufm's
 reader port, seq, hold, the time base and the MAC, and an independent

@@ -1,5 +1,5 @@
 abt_hold
-========
+~~~~~~~~
 
 abt_hold keeps the scheduled frames of the radio-to-Ethernet path until
 their release time and then hands them to egate. A frame arrives from seq as
@@ -19,7 +19,7 @@ sorter, and at 1,299.972 µs (S less the 128 ns lead time) the frame leaves
 for egate, which starts it at S.
 
 Structure
----------
+^^^^^^^^^
 
 ::
 
@@ -40,7 +40,7 @@ stages and ``abt_hold_cmp`` a wrap-safe 80-bit compare in two stages. The top
 module ``abt_hold`` samples time and holds the free-port FIFO.
 
 Ports
------
+^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -94,7 +94,7 @@ Ports
        tolerance). Such a frame is released at once, in order.
 
 Admission
----------
+^^^^^^^^^
 
 Admission is a pipeline. R is formed in three stages, then the frame enters
 the offset stage, where R is compared with the boundary records and with the
@@ -136,7 +136,7 @@ The slot count of the overflow test counts every frame admitted to the slot
 in this turn of the wheel, including those that have already left.
 
 Offset records
---------------
+^^^^^^^^^^^^^^
 
 The offset of a frame is chosen by its release time, not by its arrival.
 On each backward step hold records a boundary, the largest R admitted so
@@ -181,7 +181,7 @@ them. Frames in later stages already carry their
 offset, and the boundary includes them.
 
 Wheel and loader
-----------------
+^^^^^^^^^^^^^^^^
 
 The wheel has ``NumSlots`` slots of 256 ns. A slot is numbered absolutely
 by ``S[ns] >> 8`` modulo eight turns of the wheel (14 bits in the block),
@@ -221,7 +221,7 @@ the sorter is then drained with every entry treated as due, and admission
 resumes once it is empty.
 
 Sorter
-------
+^^^^^^
 
 The sorter keeps up to ``NumSorterEntries`` pairs of key and head cell in
 ascending key order. An insert compares the new key with every entry in
@@ -248,7 +248,7 @@ finds the sorter full always finds a due head, and the wait ends as soon as
 egate takes a frame. The bound checker asserts this.
 
 Release
--------
+^^^^^^^
 
 The sorter head leaves when its key is below schedule time plus the egress
 lead time, 128 ns (half a slot), compared in whole nanoseconds, so a frame
@@ -261,7 +261,7 @@ takes precedence, and the head waits one cycle, which keeps the due test out
 of the admission pipeline's stall path.
 
 Latency
--------
+^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -291,7 +291,7 @@ reaches egate 12 to 28 cycles after its handshake with seq, depending on the
 list operations ahead of it.
 
 Meeting points
---------------
+^^^^^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -330,7 +330,7 @@ Meeting points
      - The oldest record becomes the floor.
 
 Protocol model
---------------
+^^^^^^^^^^^^^^
 
 ``dv/model/hold_pipeline.m`` models the pipeline cycle by cycle: admission
 with the offset records and the policies, the arbiter, admit and load
@@ -376,7 +376,7 @@ and covered by the ``hold_counterexamples`` test:
   operation, and only sweep loads count toward the turn.
 
 Proofs
-------
+^^^^^^
 
 ``dv/formal/hold/abt_hold.sby`` runs SymbiYosys at 8 slots, a 4-entry sorter
 and 16 cells, with ``slot_limit`` 2, ``max_hold`` 1,000 ns,
@@ -407,7 +407,7 @@ held longer than the proof depth, egate backpressure, and everything past
 28 cycles, such as a full turn of the wheel or a sweep.
 
 Verification results
---------------------
+^^^^^^^^^^^^^^^^^^^^
 
 The unit testbench ``dv/unit/hold/tb_hold.sv`` has its own model of the
 policies, the offset records and the slot counts, written from this

@@ -1,5 +1,5 @@
 abt_parse
-=========
+~~~~~~~~~
 
 abt_parse is the first unit behind each ingress port. It takes the frame
 from the MAC or the modem, reads its Ethernet header, finds its stream and
@@ -17,7 +17,7 @@ anything else, and the decision for every frame comes a fixed number of
 cycles after its tlast.
 
 Structure
----------
+^^^^^^^^^
 
 ::
 
@@ -56,7 +56,7 @@ and drops the other two. The three beats are also the window from which
 the trailer is cut out.
 
 Ports
------
+^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -102,7 +102,7 @@ Ports
      - One pulse per dropped frame.
 
 Latency and rate
-----------------
+^^^^^^^^^^^^^^^^
 
 If tlast is taken at the port on clock edge n, the decision for the frame
 is presented after edge n+3: the last forwarded beat with ``last``, the
@@ -123,7 +123,7 @@ including a 60-byte Ethernet frame every 8 cycles and a 76-byte radio frame
 cycles, which only 1- to 8-byte frames can produce, are handled too.
 
 Header fields
--------------
+^^^^^^^^^^^^^
 
 Byte n of a frame is lane n mod 8 of beat n/8. Fields are big-endian.
 
@@ -161,7 +161,7 @@ On the radio side all of these come from the inner frame, which starts at
 byte 0 of the radio frame.
 
 Checks and precedence
----------------------
+^^^^^^^^^^^^^^^^^^^^^
 
 Let L be the length in bytes of the frame as it is checked, that is the
 whole frame on the Ethernet side and the inner frame without its 16-byte
@@ -216,7 +216,7 @@ A frame that passes all checks is committed. bufm may still drop it as
 DropNoBuffer, and that pulse comes from bufm, not from parse.
 
 Forwarding and aborts
----------------------
+^^^^^^^^^^^^^^^^^^^^^
 
 The unit writes frames into bufm while they arrive, before it knows the
 outcome. What reaches bufm for each case:
@@ -255,7 +255,7 @@ register range of ``max_len`` is 60 to 9,212, and the unit relies on it
 being at least 1.
 
 Descriptor
-----------
+^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -292,7 +292,7 @@ Descriptor
      - Trailer bytes 0 to 7 (ns) and 8 to 9 (fraction)
 
 Radio trailer
--------------
+^^^^^^^^^^^^^
 
 When tlast is in s1 the unit cuts the 16 trailer bytes out of the window
 of the last three beats and registers them. The shift is the byte count of
@@ -311,7 +311,7 @@ initial value 0xFFFF, no reflection, no final XOR). The check value is
 table is read at the stream index (bits 7:0).
 
 Stream tables
--------------
+^^^^^^^^^^^^^
 
 Each instance has a 256-entry table of ``abt_stream_entry_t`` in flops.
 Reset clears every VALID bit. The other fields are not reset and are
@@ -339,7 +339,7 @@ The radio table is read once per frame, in frame-end stage 2, at the
 trailer's stream index, and the result is registered.
 
 Table access rules
-~~~~~~~~~~~~~~~~~~
+""""""""""""""""""
 
 A write takes effect at the clock edge that ends its cycle.
 
@@ -371,7 +371,7 @@ A write takes effect at the clock edge that ends its cycle.
        old or its whole new contents.
 
 Start-up and reset
-------------------
+^^^^^^^^^^^^^^^^^^
 
 ``s_tready`` rises in the cycle after ``init_done`` is first seen high, and
 stays high until reset. From then on the unit discards every beat up to and
@@ -384,7 +384,7 @@ frame that was still inside the unit gives no commit and no drop pulse.
 bufm is reset with it.
 
 Implementation
---------------
+^^^^^^^^^^^^^^
 
 Both tables are packed arrays with a write enable per entry. Synthesis
 then keeps them in flops, whereas an unpacked array would be inferred as a
@@ -415,7 +415,7 @@ worst path. The radio figure was obtained with ``Radio`` set to 1 on the
 same sources.
 
 Verification
-------------
+^^^^^^^^^^^^
 
 The unit testbench (``dv/unit/parse``) runs both modes from the same
 source, with the parameter set by the file list. It drives frames through

@@ -1,5 +1,5 @@
 abt_seq
-=======
+~~~~~~~
 
 abt_seq sits between the radio-side bufm and hold/egate. For each committed
 frame it looks up the sequence window of the frame's stream, decides whether
@@ -15,7 +15,7 @@ difference is taken modulo 2^16, so the window works across the wrap of the
 16-bit number without special cases.
 
 Ports
------
+^^^^^
 
 =========================== ====== ============================================
 Port                        Dir    Meaning
@@ -39,7 +39,7 @@ The free request carries ``head``, ``tail``, ``cells = abt_cells(len)`` and
 come in the same cycle, and a frame never has both a drop and a gap or resync.
 
 The window rule
----------------
+^^^^^^^^^^^^^^^
 
 For a frame with number ``n`` we form ``ahead = n - high`` and
 ``behind = high - n``, both modulo 2^16. The first rule that matches decides:
@@ -82,7 +82,7 @@ were accepted in order (``high`` is 110):
 * Across the wrap: with ``high`` at 65,530, frame 3 is 9 ahead and slides.
 
 Gap counting
-------------
+^^^^^^^^^^^^
 
 On a slide by ``ahead = d``, the numbers ``high - 63`` to ``high - 64 + d``
 leave the window (all 64 if ``d`` is 64 or more). Each of them that was never
@@ -108,7 +108,7 @@ A base does not report the numbers lost before it. Examples:
   all seen, and those behind 100 do not count.
 
 Timeout
--------
+^^^^^^^
 
 A sender that restarts at a low number after a link loss sends numbers that
 fall inside the 64 behind ``high``. They are all duplicates, so rule 7 never
@@ -141,7 +141,7 @@ leaves s1. For a frame that did not wait, that is the cycle after the commit
 handshake.
 
 Pipeline and bypass
--------------------
+^^^^^^^^^^^^^^^^^^^
 
 The window state of a stream is one 126-bit word of a 256-entry one-port RAM
 (``abt_ram_sp``, tiled onto 256x32 macros): ``history``, ``high``, ``last``,
@@ -195,7 +195,7 @@ reset clears the valid bits and the queues. Frames in the pipeline are lost,
 as are their cells in bufm, which is reset with it.
 
 The protocol model
-------------------
+^^^^^^^^^^^^^^^^^^
 
 ``dv/model/seq_window.m`` is a Murphi model, run with rumur (``make model``).
 It has one stream under a sender and a radio, at modulus 8 in place of 2^16,
@@ -239,7 +239,7 @@ two frames are in the pipeline at once, which is enough to exercise the wait
 and the forward.
 
 What the model found
---------------------
+^^^^^^^^^^^^^^^^^^^^
 
 * The acceptance time must be taken at one defined point. A first version
   stamped the time of s3 while the reference used s1, and after a time step
@@ -263,7 +263,7 @@ What the model found
   lost numbers over its first 63 frames. The span field fixes this.
 
 Decisions
----------
+^^^^^^^^^
 
 * Rule order: in-window first, then forward, then the timeout, then the
   resync run.
@@ -278,7 +278,7 @@ Decisions
   a new one.
 
 Verification
-------------
+^^^^^^^^^^^^
 
 The testbench ``dv/unit/seq/tb_seq.sv`` keeps its own model of the rule above,
 with the accepted numbers as a set. It checks every hold, egate and free

@@ -1,5 +1,5 @@
 abt_stamp
-=========
+~~~~~~~~~
 
 abt_stamp sends the frames of the Ethernet-to-radio buffer to the modem.
 Bufm commits every frame it has stored to stamp, which keeps it in one of
@@ -11,7 +11,7 @@ trailer appended right after its last byte. Stamp never drops a committed
 frame.
 
 Ports
------
+^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -65,7 +65,7 @@ The parameter ``NumCells`` (default ``Cells``, 2,048) sets the depth of the
 next-pointer RAM.
 
 Queues
-------
+^^^^^^
 
 Each class queue is a linked list of frames through stamp's own
 next-pointer RAM (``NumCells`` x ``CellW``, one 2048x39 macro at full
@@ -91,7 +91,7 @@ the link as its new head. The request register holds ``req_valid`` and
 ``req_head`` until bufm takes them.
 
 Trailer
--------
+^^^^^^^
 
 The trailer is built from the descriptor and the stream's sequence number:
 
@@ -127,7 +127,7 @@ every three cycles. A frame takes at least ten cycles on the radio, so this
 never limits the rate.
 
 Sequence numbers
-~~~~~~~~~~~~~~~~
+""""""""""""""""
 
 There are 256 counters of 16 bits, addressed by ``stream[7:0]``. Stream
 0xFFF always gets 0 and touches no counter. After reset the counters are
@@ -136,7 +136,7 @@ modulo 2^16. Numbers are taken in the order frames are requested, which is
 the order they are sent. The ``seq`` field of the descriptor is not used.
 
 Realignment
-~~~~~~~~~~~
+"""""""""""
 
 Let k be the number of bytes in the frame's last beat (``len`` mod 8, or 8).
 The trailer starts in lane k of that beat. The last data beat therefore
@@ -152,7 +152,7 @@ vector, so the output only ORs the first eight bytes into the masked last
 data beat and sends the other two eight-byte parts as they are.
 
 Sending
--------
+^^^^^^^
 
 Beats from bufm go into a 16-beat FIFO. A frame may start on the radio
 port only when its trailer is ready and either eight of its beats are in
@@ -172,7 +172,7 @@ current one leaves, so queued frames go back to back with no idle cycle
 when ``m_radio_tready`` is high.
 
 Closing frame
-~~~~~~~~~~~~~
+"""""""""""""
 
 After initialization, before any other frame, stamp sends a closing frame
 of two beats of zero bytes, ``tkeep`` 0xFF on both and ``tlast`` on the
@@ -184,7 +184,7 @@ a 16-byte runt and drops it. The closing frame does not pulse
 ``stamp_csr_sent``.
 
 Priority and latency
---------------------
+^^^^^^^^^^^^^^^^^^^^
 
 Priority is decided at selection. A frame committed in cycle t is eligible
 from cycle t + 2, or t + 3 if a selection used the RAM port in cycle t + 1,
@@ -212,7 +212,7 @@ Within a class, frames leave in commit order.
      - 18 to 23 (measured)
 
 Where requests meet
--------------------
+^^^^^^^^^^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -237,7 +237,7 @@ Where requests meet
        write, so both get consecutive numbers.
 
 Reset and initialization
-------------------------
+^^^^^^^^^^^^^^^^^^^^^^^^
 
 Reset empties the queues and the FIFOs and stops any frame on the radio
 port (``m_radio_tvalid`` goes low). Stamp then clears the 256 sequence
@@ -246,7 +246,7 @@ counters, one per cycle, and raises ``init_done`` 256 cycles after reset.
 then, and the closing frame goes out after it.
 
 Timing
-------
+^^^^^^
 
 Selection is an eight-way priority encoder followed by multiplexers on
 head and tail and an 11-bit compare. The CRC is a parity tree of at most
@@ -262,7 +262,7 @@ is +1.59 ns at 2.778 ns, on the path from ``m_radio_tready`` to
 ``stamp_csr_sent`` with both port delays, and +1.87 ns into registers.
 
 Verification
-------------
+^^^^^^^^^^^^
 
 The unit test (``dv/unit/stamp``) drives stamp from a behavioural bufm
 written from the interface contract. It commits frames of 60 to 9,212

@@ -1,5 +1,5 @@
 abt_tbase
-=========
+~~~~~~~~~
 
 abt_tbase keeps the block's time. It exports local time, which is the
 clock itself and is used for stamping, the gate list and gPTP, and schedule
@@ -16,7 +16,7 @@ bits keep the accumulated error of a 2.777... ns increment below
 2^-32 ns a cycle.
 
 Ports
------
+^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -62,7 +62,7 @@ cycle, so ``tbase_sched_time - tbase_local_time == tbase_sched_offset``
 holds in every cycle, also in the cycle of a step.
 
 Counter structure
------------------
+^^^^^^^^^^^^^^^^^
 
 A 96-bit add does not fit in a 2.78 ns cycle, so each time is held by an
 accumulator (``abt_tbase_accum``) of three 32-bit segments with registered
@@ -104,7 +104,7 @@ more registers before it is exported. Everything that leaves the unit is
 taken from this later timeline.
 
 Effective increment
--------------------
+^^^^^^^^^^^^^^^^^^^
 
 The effective increment is the trimmed base increment plus or minus the
 slew adjustment of the cycle. Both parts are registers, so the 40-bit add
@@ -113,7 +113,7 @@ is assumed positive at all times. Software must not set a base increment or
 a trim that would make it wrap.
 
 Trim
-~~~~
+""""
 
 The trimmed increment is
 
@@ -135,7 +135,7 @@ which is about 0.084 ppb at the nominal increment. The finer units of the
 register only round away.
 
 Slew
-~~~~
+""""
 
 A slew spreads a signed offset (48 bits, 32 ns and 16 fraction bits) over
 time. The remaining offset is kept in units of 2^-32 ns. In every cycle the
@@ -156,7 +156,7 @@ Schedule time follows local time through trims and slews, because both only
 change the increment.
 
 Steps and loads
----------------
+^^^^^^^^^^^^^^^
 
 A step adds its signed 80-bit size to local time. A load replaces the
 exported 80 bits of local time with the load value and keeps the hidden
@@ -186,7 +186,7 @@ long as the sum of the magnitudes of all backward steps since reset stays
 below 2^63 ns.
 
 Latency
--------
+^^^^^^^
 
 A command strobe in cycle c acts on the exported values as follows.
 
@@ -213,7 +213,7 @@ A command strobe in cycle c acts on the exported values as follows.
        loads never raise it.
 
 Commands that meet
-------------------
+^^^^^^^^^^^^^^^^^^
 
 Every command goes through one registered stage, so any mix of strobes in
 one cycle and any strobe in any cycle is accepted. Where commands meet on
@@ -249,7 +249,7 @@ the same state the outcome is:
        remaining offset is not changed by it.
 
 Reset
------
+^^^^^
 
 Reset clears every time and the offset to zero, sets the base and effective
 increment to 0x02_C71C_71C7, the trim to zero, and stops any slew or
@@ -257,7 +257,7 @@ multiply. The exported times read zero until the sixth rising edge after
 the reset is released, and one reset increment after that edge.
 
 Timing
-------
+^^^^^^
 
 The loops of the unit and their widest operation:
 
@@ -288,7 +288,7 @@ slow corner before placement with the block's SDC, the unit has about
 the carry of segment 1 in the schedule accumulator.
 
 Verification
-------------
+^^^^^^^^^^^^
 
 The unit test (``dv/unit/tbase``) compares the three exports, the step
 event and ``tbase_csr_busy`` with an exact model in every cycle. The model

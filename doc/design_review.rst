@@ -1,0 +1,142 @@
+Design review
+=============
+
+The plan was reviewed twice by engineers who had no part in it and read
+only the requirements and the plan. They worked concrete cases through it
+and reported only faults they could show. The table keeps each finding
+that held for the plan, with its failing case, its severity, the change
+made and the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 28 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A -100 us step at the receiving end. Frame B (sequence n+1) arrives
+       before the step and gets its schedule time with the old offset.
+       Frame A (sequence n), delayed 200 us by the radio, arrives after it
+       and is scheduled 100 us later, so B leaves first.
+     - high
+     - The offset is chosen by release time R, with boundary records at
+       each backward step, so S grows with R.
+     - hold_backward_step, hold_record_case (unit); hop_time_changes (top); proof task steps (make formal)
+   * - 2
+     - A Qbv change with a base time far in the past (base 0 against PTP
+       time, 1 ms cycle). Catching up one cycle a clock takes 82 minutes,
+       and each step is a 64-bit add and compare in a loop.
+     - high
+     - Sequential shift-and-subtract remainder on 32-bit segments, about
+       200 clocks. The same engine realigns after steps.
+     - egate_gates (base 0 against local time near 1.7e18 ns, 1 ms cycle), egate_pending, egate_step
+   * - 3
+     - Scheduled hold counted in bytes. 65-byte frames take two cells, so
+       2 Gb/s held 250 us needs 1,404 cells, not 977, and scheduled frames
+       spill into the shared pool.
+     - high
+     - Budget in cells with 65-byte frames as the worst case.
+     - hop_line_rate_small (65-byte scheduled frames under best-effort overload)
+   * - 4
+     - Reset in mid-frame. The source resumes in the middle of a frame, and
+       a radio tail ends with a valid trailer, so it leaves as a frame.
+     - high
+     - Each ingress port discards up to and including the first tlast after
+       initialization, with a start-up discard counter.
+     - parse_eth_directed, parse_radio_directed, bufm_reset, reset_traffic, integ_reset
+   * - 5
+     - A +100 us step. The wheel walks 390 skipped slots in about 3 us. A
+       late frame B admitted during the walk leaves at once while frame A of
+       its stream, with an earlier S, still waits in a slot not yet walked.
+     - high
+     - A frame goes into its slot's list whenever the loader has not
+       reached that slot, even if S is past.
+     - hold_forward_step, hold_counterexamples; the hold pipeline model (make model)
+   * - 6
+     - Radio-side admission by PCP. An untagged scheduled stream shares a
+       class with untagged best effort, which takes the reservation.
+     - medium
+     - Admission at commit in both directions with a one-frame in-flight
+       reserve. On the radio side the class comes from the stream's
+       attribute entry.
+     - bufm_random, bufm_nobuf; parse_radio_random (class from the attribute entry)
+   * - 7
+     - A stream table of 64 buckets of 4 ways overflows for 256 random keys,
+       and fails about 1% of the time even for 32.
+     - medium
+     - A 256-entry CAM in flops with a two-stage parallel compare.
+     - parse_eth_table (several matching entries, writes during lookups)
+   * - 8
+     - 250 us of radio delay variation with scheduled jumbo frames needs a
+       272 us hold range, more than 1,024 slots cover.
+     - medium
+     - 2,048 slots (524 us), still one 2048x39 macro.
+     - hold_random, hold_wrap
+   * - 9
+     - Sync correction from a predicted egress time is wrong by up to 180
+       LSBs when a trim or slew changes the increment in between, and by
+       whole cycles when the MAC holds tready low on the first beat.
+     - medium
+     - No prediction. Low half added every cycle, high half with the
+       registered carry one cycle after the handshake.
+     - egate_sync (increment changed every clock), gptp, hop_gptp (tshark decode), integ_sync
+   * - 10
+     - A splice onto the free list while the prefetcher has taken the list's
+       tail writes the same link entry as the write port.
+     - low
+     - The prefetcher never takes the last cell of the RAM list. Cell
+       conservation is proved.
+     - bounded proof of cell conservation at 16 cells (make formal), bufm_random
+   * - 11
+     - A gate list opens class 2 for 5 us a cycle and a 9,212-byte frame
+       reaches the head of queue 2. It needs 7.39 us, fits in no window, and
+       blocks the queue for ever while its class quota fills.
+     - high
+     - A queue head longer than its class's longest open window is dropped
+       and counted as a gate-window drop, rechecked after each list change.
+     - egate_guard, egate_banks
+   * - 12
+     - A reset while frame A is half sent on m_radio. The modem joins A's
+       first beats to the next frame B and its trailer, which passes every
+       check at the far end.
+     - high
+     - Each egress port closes an open frame after initialization: a
+       16-byte zero frame with version 0 toward the radio, an abort beat
+       toward Ethernet.
+     - stamp_traffic, egate_startup, reset_traffic, integ_reset
+   * - 13
+     - The in-flight reserve of 144 cells is one short for a 9,212-byte
+       frame when the pool is full, because the prefetcher never takes the
+       list's last cell. A writer without an empty check reuses a stale
+       pointer.
+     - high
+     - The in-flight reserve is 147 cells: 144 for the frame, the list's last cell, and two cells the next frame can take before a dropped chain is back on the list. The writer also checks for an empty list and drops the frame as no buffer. abt_csr refuses reservations above 1,901 cells.
+     - bufm_jumbo (1,901 cells charged, a 9,212-byte frame right after a dropped one), bufm_nobuf
+   * - 14
+     - Offset records retire when schedule time passes the boundary plus
+       LATE_TOLERANCE. A frame Y with R just below the boundary, arriving
+       after that, takes the new offset, passes the late test and leaves
+       after a frame X of its stream with a later R.
+     - high
+     - A record retires only after schedule time passes its boundary plus
+       the next newer offset plus LATE_TOLERANCE.
+     - hold_record_case (the failing case above), hold_backward_step
+   * - 15
+     - The plan reserves 1,404 cells for scheduled traffic, but 2 Gb/s of
+       65-byte frames held for its own 272 us range need 1,528 cells, and
+       about 1,570 with a best-effort jumbo blocking the port.
+     - medium
+     - The scheduled class reserves 1,570 cells in the radio-to-Ethernet
+       buffer at reset.
+     - csr_reset (reset values), hop_line_rate_small
+   * - 16
+     - A sender restarts at sequence 0 after the receiver has accepted 0 to
+       40. Its new frames fall inside the 64 behind the highest and are all
+       dropped as duplicates, and resync never counts them.
+     - medium
+     - A per-stream timeout, longer than the radio's delay spread, after
+       which the next frame becomes the new base.
+     - seq_review (0 to 40 accepted, sender restarts at 0, a frame per millisecond)
