@@ -11,6 +11,18 @@ TABLE = ROOT / "dv" / "mutants" / "table.tsv"
 UNITS = ["parse", "tbase", "stamp", "bufm", "seq", "hold", "egate", "csr"]
 HEADER = "id\tunit\tfile\tline\tclass\told\tnew\ttest\n"
 
+# Tests expected to catch a fault in each unit
+UNIT_TESTS = {
+    "parse": "parse_eth_random,parse_radio_random,parse_eth_directed,parse_radio_directed",
+    "tbase": "tbase_model",
+    "stamp": "stamp_traffic",
+    "bufm": "bufm_random,bufm_jumbo,bufm_nobuf",
+    "seq": "seq_random_1,seq_directed,seq_review",
+    "hold": "hold_random,hold_forward_step,hold_backward_step,hold_record_case",
+    "egate": "egate_gates,egate_guard,egate_sync,egate_priority,egate_release",
+    "csr": "csr_random,csr_errors,csr_counters,csr_irq,csr_staged",
+}
+
 # Fixed operator list, tried in this order on each drawn line
 OPERATORS = [
     (r"==", "!="),
@@ -29,7 +41,8 @@ OPERATORS = [
     (r"(?<=\S) \| (?=\S)", " & "),
 ]
 CONTROL = re.compile(r"\bif\b|\?|valid|ready|state|last|commit|grant|full|empty|done|drop")
-SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|input|output|logic|typedef)")
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|input|output|logic|typedef"
+                  r"|\.[A-Z])")
 
 
 def unit_of(path):
@@ -45,7 +58,7 @@ def candidates():
             continue
         for number, text in enumerate(path.read_text().splitlines(), 1):
             code = text.split("//", 1)[0]
-            if SKIP.match(text) or not code.strip():
+            if SKIP.match(text) or "rst_n" in code or not code.strip():
                 continue
             for pattern, replacement in OPERATORS:
                 if re.search(pattern, code):
@@ -90,7 +103,7 @@ def main():
         if not existing:
             handle.write(HEADER)
         for unit, path, number, kind, old, new in picked:
-            test = f"unit_{unit}"
+            test = UNIT_TESTS[unit]
             handle.write(f"m{next_id:02d}\t{unit}\t{path}\t{number}\t{kind}\t{old.strip()}\t{new.strip()}\t{test}\n")
             next_id += 1
     print(f"added {len(picked)} rows to {TABLE.relative_to(ROOT)}")

@@ -36,16 +36,23 @@ def run(row):
             shutil.copy2(ROOT / name, target)
 
     source = copy / row["file"]
+    if not source.exists():
+        return row, "line gone"
     lines = source.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "line gone"
+        # The line may have moved; take it only if its text is unique
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "line gone"
+        index = matches[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     source.write_text("".join(lines))
 
     result = subprocess.run(
-        [sys.executable, "dv/run_tests.py", "--list", tests_list(row["unit"]), "--only", row["test"]],
+        [sys.executable, "dv/run_tests.py", "--list", tests_list(row["unit"]), "--only",
+         *row["test"].split(",")],
         cwd=copy, capture_output=True, text=True)
     (WORK / f"{row['id']}.log").write_text(result.stdout + result.stderr)
     if "BUILD FAILED" in result.stdout:
@@ -62,7 +69,8 @@ def main():
     args = parser.parse_args()
 
     rows = read_tsv(MUTANTS / "table.tsv")
-    landed = set((MUTANTS / "landed.txt").read_text().split())
+    landed = {word for line in (MUTANTS / "landed.txt").read_text().splitlines()
+              if not line.startswith("#") for word in line.split()}
     waived = {r["id"]: r["reason"] for r in read_tsv(MUTANTS / "waivers.tsv")}
     if len(waived) > 2:
         sys.exit("at most two mutants may be waived")
