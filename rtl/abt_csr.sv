@@ -110,8 +110,11 @@ module abt_csr
   logic       setup;
   logic       exec;
 
-  assign setup = (state_q == ApbIdle) & psel & ~penable;
-  assign exec  = (state_q == ApbExec) & init_done;
+  // An idle slave also takes a request in its access phase. A setup phase
+  // in the first cycle after rst_n rises falls inside the reset synchronizer,
+  // and the request is then first seen with penable high.
+  assign setup = (state_q == ApbIdle) & psel;
+  assign exec  = (state_q == ApbExec) & penable & init_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
