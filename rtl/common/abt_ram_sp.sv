@@ -2,7 +2,8 @@
 // bits or less stay in flops. Larger ones are tiled onto the ASAP7 fakeram
 // macros: 256x256 for rows of 256 bits or more, 2048x39 for deep narrow
 // arrays and 256x32 for the rest. A read and a write of the same address in
-// one cycle returns the old contents.
+// one cycle returns the old contents, and read data stay until the next
+// read.
 module abt_ram_sp #(
     parameter  int unsigned Depth = 256,
     parameter  int unsigned Width = 32,
@@ -105,7 +106,23 @@ module abt_ram_sp #(
       end
     end
 
-    assign rdata = bank_rdata[bank_q][Width-1:0];
+    // Read data held until the next read. A macro's output is not defined
+    // while ce_in is low, and several units use a read result for a few
+    // cycles while they stall.
+    logic             read_q;
+    logic [Width-1:0] macro_rdata;
+    logic [Width-1:0] hold_rdata_q;
+
+    assign macro_rdata = bank_rdata[bank_q][Width-1:0];
+
+    always_ff @(posedge clk) begin
+      read_q <= en;
+      if (read_q) begin
+        hold_rdata_q <= macro_rdata;
+      end
+    end
+
+    assign rdata = read_q ? macro_rdata : hold_rdata_q;
 
   end
 

@@ -1,5 +1,6 @@
 // Simulation model of the ASAP7 fakeram7_256x32 macro: one port, registered
-// read of the old contents, whole-word write, output held while ce_in is low
+// read of the old contents, whole-word write, output undefined while ce_in
+// is low
 module fakeram7_256x32 (
   input  logic          clk,
   input  logic          ce_in,
@@ -17,6 +18,8 @@ module fakeram7_256x32 (
         mem[addr_in] <= wd_in;
       end
       rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
     end
   end
 

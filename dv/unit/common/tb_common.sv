@@ -1,4 +1,5 @@
-// Wrapper tests: RAM shapes against a reference array, FIFO against a queue
+// Wrapper tests: RAM shapes against a reference array, read data held
+// between reads, FIFO against a queue
 module tb_common;
 
   logic clk = 1'b0;
@@ -37,10 +38,20 @@ module tb_common;
       .wdata(NAME``_wdata), \
       .rdata(NAME``_rdata) \
     ); \
+    logic [WIDTH-1:0]           NAME``_held; \
+    bit                         NAME``_held_known = 1'b0; \
     always @(posedge clk) begin \
       if (NAME``_check && NAME``_known && NAME``_rdata !== NAME``_expect) begin \
         $display("ERROR: %s read expected %h seen %h", `"NAME`", NAME``_expect, NAME``_rdata); \
         errors++; \
+      end \
+      if (!NAME``_check && NAME``_held_known && NAME``_rdata !== NAME``_held) begin \
+        $display("ERROR: %s held data expected %h seen %h", `"NAME`", NAME``_held, NAME``_rdata); \
+        errors++; \
+      end \
+      if (NAME``_check) begin \
+        NAME``_held       <= NAME``_expect; \
+        NAME``_held_known <= NAME``_known; \
       end \
       NAME``_check <= 1'b0; \
       if (NAME``_en) begin \
