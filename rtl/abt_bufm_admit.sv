@@ -4,6 +4,9 @@
 // a decision always sees every earlier charge and credit. A committed frame
 // is charged to its class reservation first and then to the shared pool up
 // to the class's limit, or it is dropped as no-buffer and its chain freed.
+// A committed frame that finds the commit FIFO full is dropped the same way
+// instead of waiting, so the end FIFO keeps draining however long the next
+// unit stalls.
 module abt_bufm_admit #(
     parameter int unsigned NumCells = 2048,
     parameter int unsigned InFlightReserve = 147,
@@ -166,7 +169,7 @@ module abt_bufm_admit #(
   end
 
   // Decision
-  assign take_event = !apply_q && end_fifo_valid && commit_in_ready && !free_valid_q;
+  assign take_event = !apply_q && end_fifo_valid && !free_valid_q;
   assign take_credit = !apply_q && !take_event && credit_fifo_valid;
   assign end_fifo_pop = take_event;
   assign credit_fifo_pop = take_credit;
@@ -185,7 +188,7 @@ module abt_bufm_admit #(
     decide_action = ActCredit;
     if (take_event) begin
       unique case (end_fifo_event.kind)
-        EndCommit:   decide_action = fits ? ActAdmit : ActDrop;
+        EndCommit:   decide_action = (fits && commit_in_ready) ? ActAdmit : ActDrop;
         EndNoBuffer: decide_action = ActDrop;
         default:     decide_action = ActAbort;
       endcase
@@ -255,7 +258,9 @@ module abt_bufm_admit #(
     end
   end
 
-  // Admitted frames wait here for the next unit
+  // Admitted frames wait here for the next unit. A frame admitted with one
+  // free entry finds it in the next cycle, because the slot pushes at most
+  // every other cycle.
   // Fill level not used
   // verilator lint_off PINCONNECTEMPTY
   abt_sync_fifo #(

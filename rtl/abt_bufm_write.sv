@@ -52,7 +52,9 @@ module abt_bufm_write #(
     // End of frame
     output logic                        end_valid,
     // verilator lint_off UNUSEDSIGNAL
-    // Never low when end_valid is high, asserted in the checker
+    // Admission takes an end within a few cycles whatever the commit port
+    // does, so this is never low when end_valid is high. The checker
+    // asserts it.
     input  logic                        end_ready,
     // verilator lint_on UNUSEDSIGNAL
     output abt_bufm_pkg::abt_bufm_end_t end_event

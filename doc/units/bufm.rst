@@ -76,7 +76,8 @@ Ports
    * - ``bufm_commit_valid/ready/desc``
      - out
      - Admitted frames in order of their last beats, with ``head`` and
-       ``tail`` filled. A four-entry FIFO absorbs short stalls.
+       ``tail`` filled. A four-entry FIFO absorbs short stalls. A committed
+       frame that finds it full is dropped (see Admission).
    * - ``reader_req_valid/ready/head/discard``
      - in
      - Request for a committed frame by its head cell. A two-entry FIFO
@@ -96,7 +97,8 @@ Ports
    * - ``bufm_csr_drop_valid``
      - out
      - One-cycle pulse per committed frame dropped for lack of buffer
-       (reason ``DropNoBuffer``).
+       (reason ``DropNoBuffer``), whether its class was over quota, the
+       commit FIFO was full or the write port ran out of cells.
    * - ``bufm_csr_free_cells``
      - out
      - Cells owned by no frame: the free list plus the prefetch FIFO.
@@ -161,9 +163,11 @@ in-flight reserve free (see below), and the checker asserts that.
 
 At the last beat the write port pushes one end event into a four-entry FIFO
 for admission: commit, abort or no-buffer, with the head, tail and cell
-count. An aborted frame that took no cell pushes nothing. A committed frame
-also writes its frame-table entry in the next cycle, before admission has
-decided, because a dropped frame's entry is never read.
+count. An aborted frame that took no cell pushes nothing. The push does not
+look at the FIFO's ready, because admission takes every end within a few
+cycles (see Admission). A committed frame also writes its frame-table entry
+in the next cycle, before admission has decided, because a dropped frame's
+entry is never read.
 
 Free list and prefetch
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -207,8 +211,8 @@ decides from registered headroom values, and the second applies the change
 to the class counters and registers the new headroom, so every decision sees
 all earlier charges and credits. Events are frame ends from the write port
 and credits of spliced committed chains. A frame end goes first when both
-wait, provided the commit FIFO has room and the previous dropped chain has
-left for the arbiter. Otherwise the credit goes.
+wait, provided the previous dropped chain has left for the arbiter.
+Otherwise the credit goes.
 
 For each class ``c`` the counters are ``reserve_used[c]``,
 ``shared_used[c]`` and, for all classes, ``pool_used``. The shared pool is
@@ -221,11 +225,30 @@ configuration. A committed frame of ``n`` cells in class ``c`` is charged
    to_reserve = min(n, reserve[c] - reserve_used[c])
    to_shared = n - to_reserve
 
-and admitted if ``shared_used[c] + to_shared <= shared_limit[c]`` and
-``pool_used + to_shared <= pool``. Otherwise it is dropped with one
-``bufm_csr_drop_valid`` pulse and its chain goes to the arbiter. A
-no-buffer frame that parse committed is dropped the same way, and an
-aborted frame is only freed, without a pulse.
+and admitted if ``shared_used[c] + to_shared <= shared_limit[c]``,
+``pool_used + to_shared <= pool`` and the commit FIFO is not full.
+Otherwise it is dropped with one ``bufm_csr_drop_valid`` pulse and its
+chain goes to the arbiter. A no-buffer frame that parse committed is
+dropped the same way, and an aborted frame is only freed, without a pulse.
+
+A frame end never waits for the commit port. We drop a frame that finds
+the commit FIFO full, because a long stall downstream would otherwise back
+up through the end FIFO into the write port, which cannot stall parse. The
+full test uses the FIFO's registered fill level in the decision cycle. The
+push comes one cycle later, and the FIFO cannot fill in between because the
+slot pushes at most every other cycle. Aborts and no-buffer ends never use
+the commit FIFO and are taken whatever its fill.
+
+A frame end therefore waits at the head of the end FIFO only for the slot
+to finish the event before it, one cycle, and for the chain of the frame
+dropped before it to enter the arbiter. That chain goes first there and
+waits only for the splice ahead of it, which the link RAM grants within a
+few cycles. Frame ends come at least five cycles apart, because a committed
+frame has at least eight beats and an aborted frame takes its first cell at
+its fourth beat and ends one beat later at the earliest. So the four-entry
+end FIFO never fills. The checker asserts that no end waits 16 cycles or
+more and that the FIFO never overflows, and the unit tests see at most one
+end in it and a wait of at most one cycle.
 
 A credit of ``n`` cells takes them from the class's shared count first,
 then from its reservation. The split held by a class therefore depends only
@@ -388,6 +411,12 @@ Where requests meet
        at the earliest one cycle after the splice wrote it.
    * - Splice of a chain while the write port takes the list's last cell
      - Cannot happen: the list's last cell is never prefetched.
+   * - Committed frame end while the commit FIFO is full
+     - The frame is dropped as no-buffer with one pulse and its chain goes
+       to the arbiter. Waiting would let a long stall downstream overflow
+       the end FIFO.
+   * - Abort or no-buffer end while the commit FIFO is full
+     - Taken at once, since neither uses the commit FIFO.
    * - Free of a class while a frame of that class is admitted
      - Both events need the admission slot. The frame end goes first and is
        judged without that credit. The credit is applied in the next slot,
@@ -439,20 +468,26 @@ every test the buffer is drained and ``bufm_csr_free_cells`` must be 2,048.
    * - ``bufm_reset``
      - Reset in the middle of traffic, requests and frees offered in the
        first cycles after it, then traffic again
+   * - ``bufm_commit_hold``
+     - Back-to-back short frames with aborts of every length, twice with
+       ``bufm_commit_ready`` held low for 8,000 to 10,000 cycles. At most
+       four frames that end in the hold are admitted, and every other one is
+       dropped with one pulse although its class has room
 
 Assertions and proof
 ^^^^^^^^^^^^^^^^^^^^
 
 The bound checker (``abt_bufm_checker``) keeps an owner for every cell (free
-list, prefetch FIFO, or the chain of a frame) and asserts that each move takes
-a cell from where it is: a prefetch from the list and never its tail, a take
-from the prefetch FIFO, a splice of a whole chain with its exact cell count.
-It also asserts that the design's list count, prefetch count and
+list, prefetch FIFO, or the chain of a frame) and asserts that each move
+takes a cell from where it is: a prefetch from the list and never its tail,
+a take from the prefetch FIFO, a splice of a whole chain with its exact cell
+count. It also asserts that the design's list count, prefetch count and
 ``bufm_csr_free_cells`` equal the cells in those places, that the write side
-FIFOs never overflow, that the outputs hold still while stalled, that a frame
-has no gap once started, that charged cells stay within the buffer less the
-reserve, and that the write port never runs out of cells while the
-reservations are within bounds.
+FIFOs never overflow, that admission takes every frame end within 16 cycles,
+that the outputs hold still while stalled, that a frame has no gap once
+started, that charged cells stay within the buffer less the reserve, and
+that the write port never runs out of cells while the reservations are
+within bounds.
 
 The SymbiYosys proof (``dv/formal/bufm``, run by ``run.sh``) checks the
 same properties at 16 cells as immediate assertions over auxiliary state in

@@ -57,6 +57,10 @@ module abt_bufm_checker #(
     input logic end_ready,
 
     // Admission
+    input logic           end_head_valid,
+    input logic           end_head_pop,
+    input logic [    1:0] end_head_kind,
+    input logic           commit_full,
     input logic           commit_push,
     input logic           commit_push_ready,
     input logic [CellW:0] reserve_used     [Classes],
@@ -219,6 +223,25 @@ module abt_bufm_checker #(
   a_end_fifo :
   assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> end_ready);
 
+  // Admission takes a frame end within a few cycles, whatever the commit
+  // port does. Ends come at least five cycles apart, so this keeps the end
+  // FIFO from filling with a wide margin.
+  localparam int unsigned EndWaitMax = 16;
+  int unsigned end_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_wait_q <= 0;
+    end else if (end_head_valid && !end_head_pop) begin
+      end_wait_q <= end_wait_q + 1;
+    end else begin
+      end_wait_q <= 0;
+    end
+  end
+
+  a_end_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) end_wait_q < EndWaitMax);
+
   a_commit_fifo :
   assert property (@(posedge clk) disable iff (!rst_n) commit_push |-> commit_push_ready);
 
@@ -296,6 +319,9 @@ module abt_bufm_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) nobuf_mark);
   c_splice_credit :
   cover property (@(posedge clk) disable iff (!rst_n) splice_grant && splice_credit);
+  c_commit_full_drop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    end_head_pop && (end_head_kind == 2'd0) && commit_full);
 
   logic unused_ok;
   assign unused_ok = ^{parse_bufm_beat, bufm_rdesc, reader_req_discard};
@@ -349,6 +375,10 @@ bind abt_bufm abt_bufm_checker #(
     .row_push_ready     (u_write.row_in_ready),
     .end_valid          (end_valid),
     .end_ready          (end_ready),
+    .end_head_valid     (u_admit.end_fifo_valid),
+    .end_head_pop       (u_admit.end_fifo_pop),
+    .end_head_kind      (u_admit.end_fifo_event.kind),
+    .commit_full        (!u_admit.commit_in_ready),
     .commit_push        (u_admit.apply_q && (u_admit.apply_action_q == 2'd0)),
     .commit_push_ready  (u_admit.commit_in_ready),
     .reserve_used       (u_admit.reserve_used_q),

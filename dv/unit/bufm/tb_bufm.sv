@@ -84,6 +84,7 @@ module tb_bufm;
   bit quota_sane = 1'b1;
   bit stop_traffic = 1'b0;
   int unsigned probe = 0;  // 2: requests right after reset, 1: withdraw them
+  bit commit_hold = 1'b0;
   int unsigned lost_in_reset = 0;
 
   function automatic int unsigned rnd(int unsigned n);
@@ -139,6 +140,16 @@ module tb_bufm;
   int unsigned commits_in = 0;
   int unsigned aborts_in = 0;
 
+  // Commit port held low from hold_from to hold_to. A frame that ends in
+  // that window may find the commit FIFO full and is then dropped although
+  // its class has room.
+  localparam int unsigned CommitFifoDepth = 4;
+  localparam longint HoldSlack = 8;
+  longint      hold_from = Unknown;
+  longint      hold_to = Unknown;
+  int unsigned full_drops = 0;
+  int unsigned hold_admits = 0;
+
   function automatic int pool_size();
     int sum = 0;
     for (int c = 0; c < Classes; c++) sum += int'(quota_cfg.reserve[c]);
@@ -177,7 +188,13 @@ module tb_bufm;
     end
     fits_pess = model_fits(t_pess, c, n);
     fits_opt  = model_fits(t_opt, c, n);
-    if (!quota_sane) begin
+    if (sent[id].t_end >= hold_from && sent[id].t_end <= hold_to) begin
+      if (was_admitted) hold_admits++;
+    end
+    if (!was_admitted && fits_pess && sent[id].t_end >= hold_from &&
+        sent[id].t_end <= hold_to + HoldSlack) begin
+      full_drops++;
+    end else if (!quota_sane) begin
       // The write port may run out of cells, so a drop is always allowed
       if (was_admitted && !fits_opt) report($sformatf("admission of frame %0d", id), 0, 1);
     end else if (fits_pess != fits_opt) begin
@@ -322,7 +339,7 @@ module tb_bufm;
   end
 
   always @(posedge clk) begin
-    bufm_commit_ready <= !chance(stall_pct);
+    bufm_commit_ready <= !commit_hold && !chance(stall_pct);
   end
 
   // Release held frames to the reader, discard or a free port
@@ -531,6 +548,25 @@ module tb_bufm;
     end
   end
 
+  // Fill of the end FIFO and wait of the end at its head
+  int unsigned end_fill_max = 0;
+  int unsigned end_wait = 0;
+  int unsigned end_wait_max = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && init_done) begin
+      if (u_dut.u_admit.u_end_fifo.count_q > end_fill_max) begin
+        end_fill_max = u_dut.u_admit.u_end_fifo.count_q;
+      end
+      if (u_dut.u_admit.end_fifo_valid && !u_dut.u_admit.end_fifo_pop) begin
+        end_wait++;
+        if (end_wait > end_wait_max) end_wait_max = end_wait;
+      end else begin
+        end_wait = 0;
+      end
+    end
+  end
+
   //--------------------------------------------------------------------------
   // Scenarios
   //--------------------------------------------------------------------------
@@ -559,6 +595,7 @@ module tb_bufm;
     end
     idle(200);
     if (outstanding != 0) report("frames still outstanding after drain", 0, outstanding);
+    if (drops_unmatched != 0) report("drop pulses without a frame after drain", 0, drops_unmatched);
     if (pending.size() != 0) report("frames without an outcome after drain", 0, pending.size());
     if (bufm_csr_free_cells != NumCells)
       report("free cells after drain", NumCells, bufm_csr_free_cells);
@@ -691,6 +728,54 @@ module tb_bufm;
              real'(lead_sum) / real'(lead_count), lead_max);
   endtask
 
+  // Back-to-back frames, most of 60 to 80 bytes, with aborts of every length
+  task automatic dense_traffic(longint end_cycle);
+    while (longint'(cycle) < end_cycle) begin
+      automatic int unsigned pick = rnd(100);
+      if (pick < 1) begin
+        send_frame(60 + rnd(MaxLenReset - 59), rnd(8), 1'b0);
+      end else if (pick < 4) begin
+        send_frame(random_len(), rnd(8), 1'b1);
+      end else if (pick < 18) begin
+        send_frame(33 + rnd(48), rnd(8), 1'b0);
+      end else if (pick < 22) begin
+        send_frame(1 + rnd(32), rnd(8), 1'b0);
+      end else begin
+        send_frame(60 + rnd(21), rnd(8), 1'b1);
+      end
+    end
+  endtask
+
+  // Commit port held low for thousands of cycles under full-rate traffic.
+  // Every frame must still be committed in order or dropped with one pulse.
+  task automatic commit_hold_case();
+    stall_pct = 0;
+    beat_gap_pct = 0;
+    gap_max = 0;
+    beat_ready_always = 1'b1;
+    set_quota(0, NumCells);
+    dense_traffic(longint'(cycle) + 3000);
+    for (int round = 0; round < 2; round++) begin
+      commit_hold <= 1'b1;
+      hold_from = longint'(cycle);
+      hold_to   = Unknown;
+      dense_traffic(longint'(cycle) + 8000 + rnd(2000));
+      commit_hold <= 1'b0;
+      hold_to = longint'(cycle);
+      dense_traffic(longint'(cycle) + 3000);
+      drain();
+      $display("commit hold %0d: cycles %0d to %0d, %0d frames admitted and %0d dropped in it",
+               round, hold_from, hold_to, hold_admits, full_drops);
+      if (hold_admits > CommitFifoDepth) begin
+        report("frames admitted while the commit port was held", CommitFifoDepth, hold_admits);
+      end
+      if (full_drops < 100)
+        report("frames dropped while the commit port was held", 100, full_drops);
+      hold_admits = 0;
+      full_drops  = 0;
+    end
+  endtask
+
   // Reset in the middle of traffic, with requests in the first cycles after
   task automatic reset_case();
     random_traffic(1000);
@@ -780,8 +865,9 @@ module tb_bufm;
         drain();
       end
       "jumbo": jumbo_case();
-      "rate":  rate_case();
+      "rate": rate_case();
       "reset": reset_case();
+      "commit_hold": commit_hold_case();
       "nobuf": begin
         // Reservations beyond the buffer, so the write port itself runs dry
         quota_sane = 1'b0;
@@ -804,6 +890,8 @@ module tb_bufm;
         commits_in, aborts_in, admitted, dropped, ambiguous);
     $display("frames read %0d, beats read %0d, lowest free count %0d", frames_out, beats_out,
              free_min);
+    $display("end FIFO filled to %0d at most, an end waited %0d cycles at most", end_fill_max,
+             end_wait_max);
     if (admitted + dropped + lost_in_reset != commits_in) begin
       report("outcomes of committed frames", commits_in, admitted + dropped + lost_in_reset);
     end
