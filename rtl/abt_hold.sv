@@ -58,6 +58,7 @@ module abt_hold
   abt_time_t            sched_q;
   logic      [KeyW-1:0] due_key_q;
   logic                 giant_step_q;
+  logic                 turn_step_q;
   logic      [AbsW-1:0] time_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -65,11 +66,14 @@ module abt_hold
       sched_q      <= '0;
       due_key_q    <= '0;
       giant_step_q <= 1'b0;
+      turn_step_q  <= 1'b0;
     end else begin
       sched_q <= tbase_sched_time;
       due_key_q <= tbase_sched_time.ns[KeyW-1:0] + LeadNs;
       // A forward step of two turns or more leaves every held frame due
       giant_step_q <= tbase_step.valid && !tbase_step.size[79] && (|tbase_step.size[79:16+SlotW+9]);
+      // A forward step of a turn or more leaves every frame judged before it due
+      turn_step_q <= tbase_step.valid && !tbase_step.size[79] && (|tbase_step.size[79:16+SlotW+8]);
     end
   end
 
@@ -83,8 +87,9 @@ module abt_hold
   logic      [ PtrW-1:0] admit_head;
   abt_free_t             admit_free;
   logic                  admit_past;
-  logic                  admit_pipeline_busy;
-  logic                  list_admit_hold;
+  logic                  admit_stale;
+  logic                  admit_stale_next;
+  logic                  list_epoch;
   logic                  info_valid;
   logic                  info_ready;
   logic      [ PtrW-1:0] info_cell;
@@ -99,32 +104,33 @@ module abt_hold
       .KeyW    (KeyW),
       .InfoW   (InfoW)
   ) u_admit (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .enable             (list_init_done),
-      .csr_hold_cfg       (csr_hold_cfg),
-      .time_sched         (sched_q),
-      .tbase_sched_offset (tbase_sched_offset),
-      .tbase_step         (tbase_step),
-      .seq_hold_valid     (seq_hold_valid),
-      .seq_hold_ready     (seq_hold_ready),
-      .seq_hold_desc      (seq_hold_desc),
-      .admit_valid        (admit_valid),
-      .admit_ready        (admit_ready),
-      .admit_key          (admit_key),
-      .admit_head         (admit_head),
-      .admit_free         (admit_free),
-      .admit_past         (admit_past),
-      .admit_pipeline_busy(admit_pipeline_busy),
-      .list_admit_hold    (list_admit_hold),
-      .info_valid         (info_valid),
-      .info_ready         (info_ready),
-      .info_cell          (info_cell),
-      .info_data          (info_data),
-      .drop_valid         (drop_valid),
-      .drop_ready         (drop_ready),
-      .drop_free          (drop_free),
-      .drop_reason        (drop_reason)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .enable            (list_init_done),
+      .csr_hold_cfg      (csr_hold_cfg),
+      .time_sched        (sched_q),
+      .tbase_sched_offset(tbase_sched_offset),
+      .tbase_step        (tbase_step),
+      .seq_hold_valid    (seq_hold_valid),
+      .seq_hold_ready    (seq_hold_ready),
+      .seq_hold_desc     (seq_hold_desc),
+      .admit_valid       (admit_valid),
+      .admit_ready       (admit_ready),
+      .admit_key         (admit_key),
+      .admit_head        (admit_head),
+      .admit_free        (admit_free),
+      .admit_past        (admit_past),
+      .admit_stale       (admit_stale),
+      .admit_stale_next  (admit_stale_next),
+      .list_epoch        (list_epoch),
+      .info_valid        (info_valid),
+      .info_ready        (info_ready),
+      .info_cell         (info_cell),
+      .info_data         (info_data),
+      .drop_valid        (drop_valid),
+      .drop_ready        (drop_ready),
+      .drop_free         (drop_free),
+      .drop_reason       (drop_reason)
   );
 
   // Wheel and loader
@@ -144,6 +150,9 @@ module abt_hold
   logic                         overflow_ready;
   abt_free_t                    overflow_free;
   logic                         late_release;
+  logic                         fetch_valid;
+  logic      [        PtrW-1:0] fetch_cell;
+  abt_free_t                    fetch_free;
 
   abt_hold_list #(
       .NumSlots(NumSlots),
@@ -154,16 +163,19 @@ module abt_hold
       .rst_n              (rst_n),
       .init_done          (list_init_done),
       .cfg_slot_limit     (csr_hold_cfg.slot_limit),
+      .cfg_late_tolerance (csr_hold_cfg.late_tolerance),
       .time_slot          (time_slot),
       .time_giant_step    (giant_step_q),
+      .time_turn_step     (turn_step_q),
+      .list_epoch         (list_epoch),
       .admit_valid        (admit_valid),
       .admit_ready        (admit_ready),
       .admit_key          (admit_key),
       .admit_head         (admit_head),
       .admit_free         (admit_free),
       .admit_past         (admit_past),
-      .admit_pipeline_busy(admit_pipeline_busy),
-      .list_admit_hold    (list_admit_hold),
+      .admit_stale        (admit_stale),
+      .admit_stale_next   (admit_stale_next),
       .sorter_insert_valid(sorter_insert_valid),
       .sorter_insert_key  (sorter_insert_key),
       .sorter_insert_head (sorter_insert_head),
@@ -172,6 +184,9 @@ module abt_hold
       .list_force_due     (list_force_due),
       .list_walk_active   (list_walk_active),
       .list_walk_slot     (list_walk_slot),
+      .fetch_valid        (fetch_valid),
+      .fetch_cell         (fetch_cell),
+      .fetch_free         (fetch_free),
       .overflow_valid     (overflow_valid),
       .overflow_ready     (overflow_ready),
       .overflow_free      (overflow_free),
@@ -219,6 +234,9 @@ module abt_hold
       .admit_info_ready (info_ready),
       .admit_info_cell  (info_cell),
       .admit_info_data  (info_data),
+      .list_fetch_valid (fetch_valid),
+      .list_fetch_cell  (fetch_cell),
+      .list_fetch_free  (fetch_free),
       .hold_egate_valid (hold_egate_valid),
       .hold_egate_ready (hold_egate_ready),
       .hold_egate_desc  (hold_egate_desc),

@@ -35,8 +35,9 @@ module abt_hold_admit
     output logic      [PtrW-1:0] admit_head,
     output abt_free_t            admit_free,
     output logic                 admit_past,
-    output logic                 admit_pipeline_busy,
-    input  logic                 list_admit_hold,
+    output logic                 admit_stale,
+    output logic                 admit_stale_next,
+    input  logic                 list_epoch,
 
     // Frame fields for release
     output logic             info_valid,
@@ -184,6 +185,11 @@ module abt_hold_admit
   logic                   p_past_q;
   logic                   p_leave;
 
+  // Step epoch of the late test
+  logic        [     1:0] epoch_delay_q;
+  logic                   h_epoch_q;
+  logic                   p_epoch_q;
+
   abt_sync_fifo #(
       .Width($bits(abt_desc_t)),
       .Depth(InDepth)
@@ -205,7 +211,7 @@ module abt_hold_admit
   assign p_leave = p_valid_q && (p_admit_q ? admit_ready : drop_ready);
   assign h_move = h_valid_q && !p_valid_q && (!h_admit || info_ready);
   assign advance_back = !h_valid_q || h_move;
-  assign c_to_d        = c_valid_q && advance_back && !d_valid_q && !list_admit_hold &&
+  assign c_to_d        = c_valid_q && advance_back && !d_valid_q &&
                          !apply_now && !retire_now && (early_wait_q == 0);
   assign advance_front = enable && (!c_valid_q || c_to_d);
 
@@ -421,6 +427,21 @@ module abt_hold_admit
       .sum     (early_time)
   );
 
+  // A frame entering H was judged against schedule time of three cycles
+  // before, so it takes the epoch of two cycles before. A frame of an older
+  // epoch was judged before the last forward step of a turn or more.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_delay_q <= '0;
+      h_epoch_q     <= 1'b0;
+    end else begin
+      epoch_delay_q <= {epoch_delay_q[0], list_epoch};
+      if (advance_back) begin
+        h_epoch_q <= epoch_delay_q[1];
+      end
+    end
+  end
+
   // Pend register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -428,6 +449,7 @@ module abt_hold_admit
       p_admit_q  <= 1'b0;
       p_reason_q <= DropLate;
       p_past_q   <= 1'b0;
+      p_epoch_q  <= 1'b0;
     end else begin
       if (p_leave) begin
         p_valid_q <= 1'b0;
@@ -437,6 +459,7 @@ module abt_hold_admit
         p_admit_q  <= h_admit;
         p_reason_q <= h_early ? DropTooEarly : DropLate;
         p_past_q   <= h_past;
+        p_epoch_q  <= h_epoch_q;
       end
     end
   end
@@ -458,6 +481,8 @@ module abt_hold_admit
   assign admit_key = p_key_q;
   assign admit_head = PtrW'(p_frame_q.head);
   assign admit_past = p_past_q;
+  assign admit_stale = p_epoch_q != list_epoch;
+  assign admit_stale_next = h_valid_q && h_admit && (h_epoch_q != list_epoch);
   assign admit_free = '{
           head: p_frame_q.head,
           tail: p_frame_q.tail,
@@ -467,8 +492,6 @@ module abt_hold_admit
   assign drop_valid = p_valid_q && !p_admit_q;
   assign drop_free = admit_free;
   assign drop_reason = p_reason_q;
-
-  assign admit_pipeline_busy = d_valid_q || e_valid_q || f_valid_q || g_valid_q || h_valid_q;
 
   // Record upkeep: apply a pending backward step, or retire records whose
   // frames are all late, only while no frame is in the offset stage

@@ -4,7 +4,8 @@
 // when the loader has passed its slot) or the load of one slot, whose list is
 // walked into the sorter one frame a cycle. The loader runs one slot ahead of
 // schedule time, walks skipped slots after a forward step, and sweeps the
-// whole wheel when it falls a full turn behind.
+// whole wheel when it falls a full turn behind. Frames that arrive during a
+// sweep are queued in arrival order and admitted once the sweep is done.
 module abt_hold_list
   import abt_pkg::*;
 #(
@@ -20,9 +21,12 @@ module abt_hold_list
     input  logic rst_n,
     output logic init_done,
 
-    input logic [     3:0] cfg_slot_limit,
-    input logic [AbsW-1:0] time_slot,
-    input logic            time_giant_step,
+    input  logic [     3:0] cfg_slot_limit,
+    input  logic [    31:0] cfg_late_tolerance,
+    input  logic [AbsW-1:0] time_slot,
+    input  logic            time_giant_step,
+    input  logic            time_turn_step,
+    output logic            list_epoch,
 
     // Admission request, one frame held until its operation ends
     input  logic                 admit_valid,
@@ -31,8 +35,8 @@ module abt_hold_list
     input  logic      [PtrW-1:0] admit_head,
     input  abt_free_t            admit_free,
     input  logic                 admit_past,
-    input  logic                 admit_pipeline_busy,
-    output logic                 list_admit_hold,
+    input  logic                 admit_stale,
+    input  logic                 admit_stale_next,
 
     // Sorter
     output logic            sorter_insert_valid,
@@ -45,6 +49,11 @@ module abt_hold_list
     output logic            list_force_due,
     output logic            list_walk_active,
     output logic [AbsW-1:0] list_walk_slot,
+
+    // Info RAM read for the free request of a queued frame
+    output logic                 fetch_valid,
+    output logic      [PtrW-1:0] fetch_cell,
+    input  abt_free_t            fetch_free,
 
     // Overflow drops and late releases
     output logic      overflow_valid,
@@ -65,15 +74,27 @@ module abt_hold_list
 
   typedef struct packed {
     logic [PtrW-1:0] next;
-    logic [7:0]      next_offset;
+    logic [KeyW-1:0] next_key;
+    logic            next_past;
+    logic            next_stale;
   } next_entry_t;
+
+  typedef struct packed {
+    logic [PtrW-1:0] head;
+    logic [KeyW-1:0] key;
+    logic            past;
+    logic            stale;
+  } queued_t;
 
   typedef enum logic [2:0] {
     OpInit,
     OpIdle,
     OpAdmit,
     OpLoad,
-    OpWalk
+    OpWalk,
+    OpFetch,
+    OpCapture,
+    OpDrop
   } op_e;
 
   op_e                     op_q;
@@ -83,10 +104,23 @@ module abt_hold_list
   logic                    load_turn_q;
   logic                    op_drain_q;
   logic                    op_flush_q;
+  logic                    op_replay_q;
+  logic        [ KeyW-1:0] op_key_q;
+  logic        [ PtrW-1:0] op_head_q;
+  logic                    op_past_q;
   logic                    flush_q;
   logic                    flush_started_q;
+  logic        [      1:0] flush_delay_q;
   logic        [  SlotW:0] flush_left_q;
+  logic        [ AbsW-1:0] restart_slot_q;
+  logic                    epoch_q;
+  queued_t                 queue_first_q;
+  logic        [ PtrW-1:0] queue_tail_q;
+  logic        [   PtrW:0] queue_count_q;
+  logic                    queue_fetch_q;
+  abt_free_t               drop_free_q;
   logic                    giant_q;
+  logic                    sweep_giant_q;
   logic                    drain_q;
   logic        [      3:0] walk_left_q;
   logic                    walk_first_q;
@@ -108,14 +142,27 @@ module abt_hold_list
   logic        [ AbsW-1:0] lag;
   logic                    lag_behind;
   logic                    lag_turn;
+  logic        [ AbsW-1:0] new_slot;
+  logic        [ AbsW-1:0] new_distance;
+  logic        [ AbsW-1:0] new_restart_distance;
+  logic                    new_listable;
+  logic                    new_queueable;
   logic        [ AbsW-1:0] admit_slot;
   logic        [ AbsW-1:0] admit_distance;
   logic                    admit_direct;
-  logic                    admit_listable;
+  logic                    queue_ready;
+  logic                    loader_frozen;
+  logic                    queue_open;
+  logic                    stale_ahead;
+  logic                    sweep_wait;
   logic                    want_load;
   logic                    want_admit;
+  logic                    want_replay;
   logic                    grant_load;
   logic                    grant_admit;
+  logic                    grant_append;
+  logic                    grant_replay;
+  queued_t                 new_frame;
   logic                    entry_live;
   logic        [      3:0] entry_count;
   logic                    entry_full;
@@ -129,36 +176,63 @@ module abt_hold_list
   logic                    flush_trigger;
 
   // Distances on the absolute slot number, modulo eight turns
-  assign lag            = time_slot + AbsW'(1) - load_slot_q;
-  assign lag_behind     = !lag[AbsW-1];
-  assign lag_turn       = lag_behind && (lag > AbsW'(NumSlots));
-  assign admit_slot     = admit_key[KeyW-1:8];
+  assign lag = time_slot + AbsW'(1) - load_slot_q;
+  assign lag_behind = !lag[AbsW-1];
+  assign lag_turn = lag_behind && (lag > AbsW'(NumSlots));
+  assign new_slot = admit_key[KeyW-1:8];
+  assign new_distance = new_slot - load_slot_q;
+  assign new_listable = new_distance[AbsW-1] || (new_distance < AbsW'(NumSlots));
+  assign new_restart_distance = new_slot - restart_slot_q;
+  assign new_queueable = admit_stale || (new_restart_distance < AbsW'(NumSlots));
+  assign admit_slot = op_key_q[KeyW-1:8];
   assign admit_distance = admit_slot - load_slot_q;
-  assign admit_direct   = admit_distance[AbsW-1];
-  assign admit_listable = admit_direct || (admit_distance < AbsW'(NumSlots));
-  assign flush_trigger  = init_done_q && !flush_q && (time_giant_step || lag_turn);
+  assign admit_direct = admit_distance[AbsW-1];
+  assign flush_trigger        = init_done_q && !flush_q && (queue_count_q == 0) &&
+                                (time_giant_step || lag_turn);
 
-  // Requests. A frame whose policies were passed before a flush goes ahead
-  // of the sweep when its slot is in range, and otherwise waits for the drain.
+  assign new_frame = '{head: admit_head, key: admit_key, past: admit_past, stale: admit_stale};
+  assign queue_ready = (queue_count_q != 0) && !queue_fetch_q;
+
+  // Requests. During a sweep every frame joins the queue, and so does every
+  // frame that comes while the queue is not empty, so that slot counts are
+  // taken in arrival order. The loader waits until the queue has been
+  // admitted and the drain is done, so that no queued frame finds its slot
+  // already passed. While it waits, a frame that seems to lie behind it is a
+  // whole number of turns ahead and waits too.
+  assign queue_open = flush_q || (queue_count_q != 0);
+  assign loader_frozen = drain_q || (queue_count_q != 0);
+
+  // A frame judged before the step that started the sweep goes ahead of the
+  // sweep when its slot is in range, so that the sweep walks it in order.
+  // The sweep starts once the late tests of such frames are done and they
+  // have gone ahead or joined the queue.
+  assign stale_ahead = flush_q && !flush_started_q && admit_stale && new_listable;
+  assign sweep_wait  = !flush_started_q &&
+      ((flush_delay_q != 0) || admit_stale_next || (admit_valid && admit_stale));
+
   always_comb begin
-    want_load  = flush_q || lag_behind;
-    want_admit = 1'b0;
+    want_load   = flush_q ? !sweep_wait : (lag_behind && !loader_frozen);
+    want_replay = !flush_q && queue_ready;
+    want_admit  = 1'b0;
     if (admit_valid) begin
-      if (drain_q) begin
+      if (stale_ahead) begin
         want_admit = 1'b1;
-      end else if (flush_q) begin
-        want_admit = !flush_started_q && admit_listable;
-        if (want_admit) begin
-          want_load = 1'b0;
-        end
+      end else if (queue_open) begin
+        want_admit = new_queueable;
+      end else if (admit_stale) begin
+        want_admit = 1'b1;
+      end else if (loader_frozen) begin
+        want_admit = !new_distance[AbsW-1] && (new_distance < AbsW'(NumSlots));
       end else begin
-        want_admit = admit_listable;
+        want_admit = new_listable;
       end
     end
   end
 
   assign grant_load = (op_q == OpIdle) && want_load && (!want_admit || load_turn_q);
-  assign grant_admit = (op_q == OpIdle) && want_admit && !grant_load;
+  assign grant_replay = (op_q == OpIdle) && want_replay && (!want_admit || load_turn_q);
+  assign grant_admit = (op_q == OpIdle) && want_admit && !grant_load && !grant_replay;
+  assign grant_append = grant_admit && queue_open && !stale_ahead;
 
   // Admission decision on the slot entry read in the grant cycle
   assign entry_live = slot_rdata.valid && (slot_rdata.turn == admit_slot[AbsW-1:SlotW]);
@@ -166,7 +240,7 @@ module abt_hold_list
   assign entry_full = entry_count >= cfg_slot_limit;
   assign admit_overflow = (op_q == OpAdmit) && !op_drain_q && entry_full;
   assign admit_done     = (op_q == OpAdmit) &&
-                          (admit_overflow ? overflow_ready :
+                          (admit_overflow ? (op_replay_q || overflow_ready) :
                            (op_drain_q || admit_direct) ? sorter_has_room : 1'b1);
 
   // Load decision
@@ -175,7 +249,7 @@ module abt_hold_list
 
   // Walk: the first frame comes from the slot entry, the rest from next RAM
   assign walk_cell = walk_first_q ? walk_head_q : next_rdata.next;
-  assign walk_offset = walk_first_q ? walk_offset_q : next_rdata.next_offset;
+  assign walk_offset = walk_first_q ? walk_offset_q : next_rdata.next_key[7:0];
   assign walk_insert = (op_q == OpWalk) && (walk_left_q != 0) && sorter_has_room;
   assign walk_done = (op_q == OpWalk) && (walk_left_q == 0);
 
@@ -193,8 +267,15 @@ module abt_hold_list
         slot_wdata = '0;
       end
       OpIdle: begin
-        slot_en   = grant_load || (grant_admit && !drain_q);
-        slot_addr = grant_load ? load_slot_q[SlotW-1:0] : admit_slot[SlotW-1:0];
+        slot_en = grant_load || (grant_admit && !grant_append && (!admit_stale || stale_ahead)) ||
+            (grant_replay && !queue_first_q.stale);
+        if (grant_load) begin
+          slot_addr = load_slot_q[SlotW-1:0];
+        end else if (grant_replay) begin
+          slot_addr = queue_first_q.key[8+:SlotW];
+        end else begin
+          slot_addr = new_slot[SlotW-1:0];
+        end
       end
       OpAdmit: begin
         slot_addr         = admit_slot[SlotW-1:0];
@@ -205,10 +286,10 @@ module abt_hold_list
         slot_wdata.loaded = entry_live ? slot_rdata.loaded : admit_direct;
         slot_wdata.count  = entry_count + 4'd1;
         if (!admit_direct) begin
-          slot_wdata.tail = admit_head;
+          slot_wdata.tail = op_head_q;
           if (entry_count == 0) begin
-            slot_wdata.head        = admit_head;
-            slot_wdata.head_offset = admit_key[7:0];
+            slot_wdata.head        = op_head_q;
+            slot_wdata.head_offset = op_key_q[7:0];
           end
         end
       end
@@ -239,17 +320,30 @@ module abt_hold_list
       .rdata(slot_rdata)
   );
 
-  // Next RAM port: append writes, walk reads
+  // Next RAM port: list and queue appends, walk and queue reads
   always_comb begin
     next_en    = 1'b0;
     next_we    = 1'b0;
     next_addr  = walk_cell;
-    next_wdata = '{next: admit_head, next_offset: admit_key[7:0]};
+    next_wdata = '{next: op_head_q, next_key: op_key_q, next_past: 1'b0, next_stale: 1'b0};
     if ((op_q == OpAdmit) && admit_done && !op_drain_q && !admit_overflow && !admit_direct &&
         (entry_count != 0)) begin
       next_en   = 1'b1;
       next_we   = 1'b1;
       next_addr = slot_rdata.tail;
+    end else if (grant_append && (queue_count_q != 0)) begin
+      next_en = 1'b1;
+      next_we = 1'b1;
+      next_addr = queue_tail_q;
+      next_wdata = '{
+          next: admit_head,
+          next_key: admit_key,
+          next_past: admit_past,
+          next_stale: admit_stale
+      };
+    end else if (grant_replay && (queue_count_q != 1)) begin
+      next_en   = 1'b1;
+      next_addr = queue_first_q.head;
     end else if (walk_insert && (walk_left_q > 4'd1)) begin
       next_en = 1'b1;
     end
@@ -270,8 +364,8 @@ module abt_hold_list
   // Sorter inserts, from a walk or a direct admission
   always_comb begin
     sorter_insert_valid = 1'b0;
-    sorter_insert_key   = admit_key;
-    sorter_insert_head  = admit_head;
+    sorter_insert_key   = op_key_q;
+    sorter_insert_head  = op_head_q;
     if (walk_insert) begin
       sorter_insert_valid = 1'b1;
       sorter_insert_key   = {walk_slot_q, walk_offset};
@@ -291,10 +385,23 @@ module abt_hold_list
       load_turn_q     <= 1'b0;
       op_drain_q      <= 1'b0;
       op_flush_q      <= 1'b0;
+      op_replay_q     <= 1'b0;
+      op_key_q        <= '0;
+      op_head_q       <= '0;
+      op_past_q       <= 1'b0;
       flush_q         <= 1'b0;
       flush_started_q <= 1'b0;
+      flush_delay_q   <= '0;
       flush_left_q    <= '0;
+      restart_slot_q  <= '0;
+      epoch_q         <= 1'b0;
+      queue_first_q   <= '0;
+      queue_tail_q    <= '0;
+      queue_count_q   <= '0;
+      queue_fetch_q   <= 1'b0;
+      drop_free_q     <= '0;
       giant_q         <= 1'b0;
+      sweep_giant_q   <= 1'b0;
       drain_q         <= 1'b0;
       walk_left_q     <= '0;
       walk_first_q    <= 1'b0;
@@ -302,17 +409,52 @@ module abt_hold_list
       walk_offset_q   <= '0;
       walk_slot_q     <= '0;
     end else begin
-      // Flush and drain state
-      if (flush_trigger) begin
-        flush_q         <= 1'b1;
-        flush_started_q <= 1'b0;
-        flush_left_q    <= (SlotW + 1)'(NumSlots);
+      // Flush and drain state. The restart slot is the earliest slot that a
+      // frame judged after the trigger can have. A giant step that comes
+      // during a sweep is kept for the next one.
+      if (init_done_q && time_turn_step) begin
+        epoch_q <= !epoch_q;
       end
       if (init_done_q && time_giant_step) begin
         giant_q <= 1'b1;
       end
-      if (drain_q && sorter_empty && !admit_valid && !admit_pipeline_busy && (op_q == OpIdle)) begin
+      if (flush_delay_q != 0) begin
+        flush_delay_q <= flush_delay_q - 2'd1;
+      end
+      if (flush_trigger) begin
+        flush_q         <= 1'b1;
+        flush_started_q <= 1'b0;
+        flush_delay_q   <= 2'd3;
+        flush_left_q    <= (SlotW + 1)'(NumSlots);
+        restart_slot_q  <= time_slot - AbsW'(cfg_late_tolerance >> 8) - AbsW'(2);
+        sweep_giant_q   <= giant_q || time_giant_step;
+        giant_q         <= 1'b0;
+      end
+      if (drain_q && sorter_empty && (queue_count_q == 0) && !admit_stale_next &&
+          !(admit_valid && admit_stale) && (op_q == OpIdle)) begin
         drain_q <= 1'b0;
+      end
+
+      // Queue of frames that arrived during a sweep
+      if (grant_append) begin
+        queue_count_q <= queue_count_q + 1'b1;
+        queue_tail_q  <= admit_head;
+        if (queue_count_q == 0) begin
+          queue_first_q <= new_frame;
+        end
+      end
+      if (grant_replay) begin
+        queue_count_q <= queue_count_q - 1'b1;
+        queue_fetch_q <= (queue_count_q != 1);
+      end
+      if (queue_fetch_q) begin
+        queue_fetch_q <= 1'b0;
+        queue_first_q <= '{
+            head: next_rdata.next,
+            key: next_rdata.next_key,
+            past: next_rdata.next_past,
+            stale: next_rdata.next_stale
+        };
       end
 
       unique case (op_q)
@@ -332,14 +474,40 @@ module abt_hold_list
             if (flush_q) begin
               flush_started_q <= 1'b1;
             end
-          end else if (grant_admit) begin
+          end else if (grant_replay) begin
             op_q        <= OpAdmit;
-            op_drain_q  <= drain_q;
+            op_replay_q <= 1'b1;
+            op_drain_q  <= queue_first_q.stale;
+            op_key_q    <= queue_first_q.key;
+            op_head_q   <= queue_first_q.head;
+            op_past_q   <= queue_first_q.past;
+            load_turn_q <= 1'b0;
+          end else if (grant_admit) begin
             load_turn_q <= 1'b1;
+            if (!grant_append) begin
+              op_q        <= OpAdmit;
+              op_replay_q <= 1'b0;
+              op_drain_q  <= admit_stale && !stale_ahead;
+              op_key_q    <= admit_key;
+              op_head_q   <= admit_head;
+              op_past_q   <= admit_past;
+            end
           end
         end
         OpAdmit: begin
           if (admit_done) begin
+            op_q <= (admit_overflow && op_replay_q) ? OpFetch : OpIdle;
+          end
+        end
+        OpFetch: begin
+          op_q <= OpCapture;
+        end
+        OpCapture: begin
+          op_q        <= OpDrop;
+          drop_free_q <= fetch_free;
+        end
+        OpDrop: begin
+          if (overflow_ready) begin
             op_q <= OpIdle;
           end
         end
@@ -361,10 +529,9 @@ module abt_hold_list
             if (op_flush_q) begin
               flush_left_q <= flush_left_q - 1'b1;
               if (flush_left_q == (SlotW + 1)'(1)) begin
-                flush_q     <= 1'b0;
-                drain_q     <= giant_q || (init_done_q && time_giant_step);
-                giant_q     <= 1'b0;
-                load_slot_q <= time_slot;
+                flush_q <= 1'b0;
+                drain_q <= drain_q || sweep_giant_q || giant_q || (init_done_q && time_giant_step);
+                load_slot_q <= restart_slot_q;
               end else begin
                 load_slot_q <= load_slot_q + 1'b1;
               end
@@ -380,14 +547,19 @@ module abt_hold_list
     end
   end
 
+  // After a step of two turns or more every frame held before it is due,
+  // and its key may alias into the future, so the sweep and the drain
+  // release without the due test.
   assign init_done        = init_done_q;
-  assign admit_ready      = admit_done;
-  assign list_admit_hold  = flush_q || drain_q;
-  assign list_force_due   = drain_q;
+  assign list_epoch       = epoch_q;
+  assign admit_ready      = grant_append || (admit_done && !op_replay_q);
+  assign list_force_due   = drain_q || (flush_q && sweep_giant_q);
   assign list_walk_active = (op_q == OpWalk) && (walk_left_q != 0);
   assign list_walk_slot   = walk_slot_q;
-  assign overflow_valid   = admit_overflow;
-  assign overflow_free    = admit_free;
-  assign late_release     = admit_done && !admit_overflow && admit_past;
+  assign fetch_valid      = (op_q == OpFetch);
+  assign fetch_cell       = op_head_q;
+  assign overflow_valid   = (admit_overflow && !op_replay_q) || (op_q == OpDrop);
+  assign overflow_free    = (op_q == OpDrop) ? drop_free_q : admit_free;
+  assign late_release     = admit_done && !admit_overflow && op_past_q;
 
 endmodule

@@ -34,6 +34,11 @@ module abt_hold_release
     input  logic [ PtrW-1:0] admit_info_cell,
     input  logic [InfoW-1:0] admit_info_data,
 
+    // Info RAM read for the list engine, data in the next cycle
+    input  logic                 list_fetch_valid,
+    input  logic      [PtrW-1:0] list_fetch_cell,
+    output abt_free_t            list_fetch_free,
+
     // Egate
     output logic      hold_egate_valid,
     input  logic      hold_egate_ready,
@@ -70,6 +75,8 @@ module abt_hold_release
   release_t                 out_in;
   release_t                 out_data;
   logic                     out_valid;
+  logic                     info_write;
+  logic     [     PtrW-1:0] info_addr;
   /* verilator lint_off UNUSEDSIGNAL */
   logic                     out_in_ready;  // room is reserved before the pop
   /* verilator lint_on UNUSEDSIGNAL */
@@ -81,20 +88,31 @@ module abt_hold_release
   assign head_clear_of_walk = !list_walk_active | walk_difference[AbsW-1];
   assign out_room = (out_count + OutCountW'(read_valid_q1)) < OutCountW'(OutDepth);
   assign sorter_pop = enable & sorter_head_valid & head_due & head_clear_of_walk & out_room &
-      !admit_info_valid;
+      !admit_info_valid & !list_fetch_valid;
 
-  // Info RAM. The admission write goes first and the head waits a cycle,
-  // which keeps the due test out of the admission pipeline's stall path.
-  assign admit_info_ready = 1'b1;
+  // Info RAM. A list engine read goes first, then the admission write, and
+  // the head waits, which keeps the due test out of the admission
+  // pipeline's stall path.
+  assign admit_info_ready = !list_fetch_valid;
+  assign info_write = admit_info_valid & !list_fetch_valid;
+
+  always_comb begin
+    info_addr = sorter_head_cell;
+    if (list_fetch_valid) begin
+      info_addr = list_fetch_cell;
+    end else if (admit_info_valid) begin
+      info_addr = admit_info_cell;
+    end
+  end
 
   abt_ram_sp #(
       .Depth(NumCells),
       .Width(InfoW)
   ) u_info_ram (
       .clk  (clk),
-      .en   (sorter_pop | admit_info_valid),
-      .we   (admit_info_valid),
-      .addr (admit_info_valid ? admit_info_cell : sorter_head_cell),
+      .en   (sorter_pop | info_write | list_fetch_valid),
+      .we   (info_write),
+      .addr (info_addr),
       .wdata(admit_info_data),
       .rdata(info_rdata)
   );
@@ -105,15 +123,21 @@ module abt_hold_release
       read_cell_q1  <= '0;
     end else begin
       read_valid_q1 <= sorter_pop;
-      if (sorter_pop) begin
-        read_cell_q1 <= sorter_head_cell;
+      if (sorter_pop | list_fetch_valid) begin
+        read_cell_q1 <= info_addr;
       end
     end
   end
 
   // Descriptor to egate
   assign info_read = info_t'(info_rdata);
-  assign out_in    = '{info: info_read, head: CellW'(read_cell_q1)};
+  assign out_in = '{info: info_read, head: CellW'(read_cell_q1)};
+  assign list_fetch_free = '{
+          head: CellW'(read_cell_q1),
+          tail: info_read.tail,
+          cells: abt_cells(info_read.len),
+          tclass: info_read.tclass
+      };
 
   abt_sync_fifo #(
       .Width($bits(release_t)),

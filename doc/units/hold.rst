@@ -75,7 +75,8 @@ Ports
    * - ``seq_hold_*``
      - in/out
      - Frames from seq. Ready is low until ``init_done`` and otherwise only
-       during the short stalls listed under latency.
+       during the short stalls listed under latency, and during the rare
+       sweep cases named under wheel and loader.
    * - ``hold_egate_*``
      - out/in
      - Frames to egate with ``hold_egate_sched`` = S. The descriptor carries
@@ -91,7 +92,8 @@ Ports
    * - ``hold_csr_late_release``
      - out
      - One pulse per frame admitted with S already past (within the late
-       tolerance). Such a frame is released at once, in order.
+       tolerance). Such a frame is released at once, in order, or after the
+       sweep when it came during one.
 
 Admission
 ^^^^^^^^^
@@ -134,6 +136,16 @@ time + ``max_hold``, and only a frame that passes it may raise the largest
 admitted R. The late test is made six stages later against schedule time.
 The slot count of the overflow test counts every frame admitted to the slot
 in this turn of the wheel, including those that have already left.
+
+The late test is made once, against schedule time as it was three cycles
+before the frame entered the last stage. It is not repeated when the list
+engine takes the frame. A frame that waits after the test, behind busy list
+operations or in the sweep queue described below, is admitted even if it
+has by then fallen more than ``late_tolerance`` behind schedule time. It is
+released at once, or after the sweep, and counts as a late release if S was
+past at the test. Behind list operations the wait is at most a few tens of
+cycles (about 0.1 µs), and in the sweep queue it can reach the length of a
+sweep and its queue, about 9,000 cycles or 25 µs.
 
 Offset records
 ^^^^^^^^^^^^^^
@@ -214,11 +226,57 @@ the loader waits in admission until the walk has moved on.
 
 If the loader is more than a turn behind, or a forward step of two turns or
 more arrives, the loader sweeps the whole wheel once, loading every list in
-slot order and invalidating every entry, and then restarts at the current
-slot. Admission holds new frames back during the sweep. After a step of two
-turns or more every frame still held is due, and sorter keys may alias, so
-the sorter is then drained with every entry treated as due, and admission
-resumes once it is empty.
+slot order and invalidating every entry. A sweep takes about 3 cycles a
+slot, 6,150 cycles in the block, so admission does not stop for it. Frames
+that pass the policies during the sweep join a queue, a linked list through
+the next-pointer RAM that keeps each frame's head, key and late-release
+flag. An append takes one cycle of the arbiter, alternating with the sweep's
+loads. The sweep cannot disturb the queue, and queued frames do not touch
+the slot table.
+
+When the sweep is done the loader restarts at the restart slot. That is the
+slot of schedule time at the start of the sweep, less ``late_tolerance`` and
+two slots, and no frame judged after the start can lie before it. The queue
+is then admitted in arrival order, one frame per operation, with the usual
+overflow test, alternating with new frames. While the queue is not empty,
+new frames join its end, so slot counts are taken in arrival order. The
+loader waits until the queue is empty, so every queued frame finds its slot
+not yet loaded and goes into the slot's list. The loader then walks from the
+restart slot to the current slot, and the queued frames leave in S order. A
+queued frame that overflows is read back from the info RAM for its free
+request, because the queue does not hold its tail, length and class.
+
+A forward step of a turn or more leaves every frame held before it due,
+because ``max_hold + late_tolerance`` is less than a turn. Every frame held
+before such a step therefore has a smaller S than every frame judged after
+it. An epoch bit flips on each such step, and a frame whose late test was
+made before the step is marked as it leaves admission. The sweep does not
+start until those frames have left admission. A marked frame whose slot is
+in range of the loader goes ahead of the sweep and is swept with its slot.
+A marked frame that is not in range joins the queue and later goes straight
+into the sorter.
+
+After a step of two turns or more, sorter keys of the frames held before it
+may alias into the future, so the sweep and the following drain release
+every sorter entry without the due test. The loader waits for the drain,
+which ends once the sorter, the queue and admission hold no frame from
+before the step. Frames admitted after the step are then in slot lists, and
+the due test applies again. A sweep after a step of one to two turns keeps
+the due test, because the held frames' keys are less than three turns
+behind, well inside the four turns over which keys compare exactly.
+
+A sweep does not start while the queue of the previous one is not empty.
+A second step of a turn or more that comes during a sweep or its queue
+therefore starts a new sweep only after the queue has been admitted. Frames
+judged after that second step wait in admission until then, which can stall
+``seq_hold`` for thousands of cycles. A frame judged before the second step
+goes from the queue straight into the sorter and may leave before frames of
+the first queue that have a smaller S. The same holds when the loader falls
+a turn behind through several smaller steps. Finally, a queued frame must lie
+within a turn of the restart slot. That holds when ``max_hold +
+late_tolerance`` leaves room below the horizon for the sweep and its queue
+(about 100 slots, 26 µs). A frame beyond it waits in admission until the
+loader has caught up.
 
 Sorter
 ^^^^^^
@@ -236,8 +294,9 @@ the oldest frame not yet handed to egate, at most ``late_tolerance`` plus a
 few cycles behind schedule time, to the slot after the current one, or after
 a walk to at most a turn ahead of the oldest. That is under two turns, given
 ``max_hold + late_tolerance`` within the horizon less two slots and an egate
-that never holds the head for as long as a turn (524 µs). Steps of two turns
-or more go through the drain described above. The key drops the
+that never holds the head for as long as a turn (524 µs). After steps of two
+turns or more the sweep and the drain release without the due test, as
+described above. The key drops the
 16 fraction bits of S, so frames within the same nanosecond leave in the
 order they were inserted.
 
@@ -256,9 +315,10 @@ never reaches egate before S less the lead time. Its fields are read from
 the info RAM and the descriptor enters a four-entry FIFO toward egate, so
 egate can stall hold at any time. While a slot list is being walked, only frames of
 earlier slots may leave, because a later frame of that list can still have a
-smaller S than the head. The info RAM has one port. The admission write
-takes precedence, and the head waits one cycle, which keeps the due test out
-of the admission pipeline's stall path.
+smaller S than the head. The info RAM has one port. A read for the free
+request of a queued frame goes first, then the admission write, and the head
+waits one cycle, which keeps the due test out of the admission pipeline's
+stall path.
 
 Latency
 ^^^^^^^
@@ -281,7 +341,11 @@ Latency
    * - Walk after a forward step
      - 3 cycles a slot + 1 a frame, alternating with admissions (2 cycles each)
    * - Sweep of the wheel
-     - 3 cycles a slot + 1 a frame, ``NumSlots`` slots
+     - 3 cycles a slot + 1 a frame, ``NumSlots`` slots, alternating with
+       queue appends (1 cycle each)
+   * - Queue after a sweep
+     - 2 cycles a frame (3 more for an overflow drop), alternating with new
+       frames, then the walk from the restart slot
    * - Init after reset
      - ``NumSlots``
 
@@ -318,9 +382,12 @@ Meeting points
      - The walk continues to the new current slot. If it then lags by more
        than a turn, it becomes a sweep.
    * - Forward step of two turns or more
-     - Sweep and drain. A frame already past the policies goes ahead of the
-       sweep if its slot is in range, and otherwise into the sorter during the
-       drain. Later frames wait until the sorter is empty.
+     - Sweep and drain. A frame judged before the step goes ahead of the
+       sweep if its slot is in range, and otherwise through the queue into
+       the sorter. Frames judged after the step join the queue.
+   * - Forward step of a turn or more during a sweep or its queue
+     - The next sweep starts once the queue is empty. Frames judged after the
+       step wait in admission until then.
    * - Backward step with frames in admission
      - Applied when the offset stage is empty. Frames behind it see the new
        record, and frames ahead of it count in its boundary.
@@ -354,6 +421,11 @@ time, so key and slot aliasing are left to the proofs and the tests, as are
 the fraction bits, the lead time (zero in the model), the info RAM and the
 free port. Time may advance a half slot per cycle, far faster than in the
 chip, which stresses the loader.
+
+The model predates the sweep queue. It still holds admission back during a
+sweep and drains the sorter before admission resumes, so it does not cover
+the queue and its admission, the restart slot, the epoch mark or the info
+RAM read for a queued frame's free request. The unit tests below cover them.
 
 The modeller had to decide the following, each found as a counterexample
 and covered by the ``hold_counterexamples`` test:
@@ -401,6 +473,12 @@ nanoseconds with "at or below", so with schedule time standing still a
 frame could reach egate up to 1 ns before S less the lead time. The test is
 now "below".
 
+Both tasks pass with the sweep queue, in 33 s and 36 s. The
+harness takes a list insert's head and key from the list engine's
+operation registers, because a queued frame is not the one waiting in
+admission. We have not checked how far into a sweep a depth of 28 cycles
+reaches, so the queue and its admission rest on the unit tests.
+
 The proofs are bounded and leave out the offset records' values (the tests
 check every S against the reference model), the eventual release of a frame
 held longer than the proof depth, egate backpressure, and everything past
@@ -441,6 +519,16 @@ admission, for a late frame) to egate.
    * - ``hold_reset``
      - reset in mid-traffic, a frame offered in the first cycle of
        ``init_done``
+   * - ``hold_giant_step``
+     - 31 frames held up to 100 µs ahead, then a forward step of five turns.
+       Every held frame must leave in S order within 2,000 cycles.
+   * - ``hold_sweep_traffic``
+     - a frame every 10 cycles, with all policies and ``slot_limit`` 8,
+       across forward steps of one and a half and of three turns.
+       ``seq_hold_ready`` must never stay low for more than 40 cycles.
+   * - ``hold_stale_step``
+     - a step of three turns that lands just after a frame's late test, so
+       the frame goes ahead of the sweep
 
 Measured with the seeds of ``dv/unit/hold/tests.list``:
 
@@ -458,9 +546,20 @@ Measured with the seeds of ``dv/unit/hold/tests.list``:
    * - Last frame held across a forward step of three turns (a sweep), frames
        held up to 100 µs ahead
      - 1,201 cycles after the step
+   * - Last frame held across a forward step of five turns, frames held up to
+       100 µs ahead
+     - 1,166 cycles after the step (bound checked: 2,000)
+   * - Longest run of ``seq_hold_ready`` low, a frame every 10 cycles across
+       sweeps
+     - 0 cycles (bound checked: 40)
    * - Last frame held across a 300 µs forward step
      - 3,242 cycles after the step
 
 The model decides a frame's fate at its handshake, and the unit decides it
 a few cycles later, so the tests keep steps 40 cycles clear of frames in
 admission and keep release times 500 ns clear of the policy thresholds.
+``hold_stale_step`` is the exception. Its step lands 6 cycles after the
+handshake, after the late test, so the unit's decision matches the model's.
+Frames admitted within 8,000 cycles of a step are left out of the wait
+bound. In ``hold_sweep_traffic`` that window is 12,000 cycles, which covers
+the sweep, its queue and the walk from the restart slot.

@@ -34,6 +34,7 @@ module abt_hold_checker
     input logic [NumSorterEntries*KeyW-1:0] sorter_keys,
     input logic                             list_walk_active,
     input logic                             list_flush,
+    input logic                             list_giant,
     input logic                             list_admit_op,
     input logic                             list_admit_done,
     input logic                             list_admit_direct,
@@ -44,6 +45,7 @@ module abt_hold_checker
     input logic                             list_load_op,
     input logic                             list_load_flush,
     input logic                             list_load_live,
+    input logic                             list_queue_empty,
     input logic                             release_head_due,
     input logic                             records_valid0,
     input logic                             records_valid1,
@@ -175,10 +177,11 @@ module abt_hold_checker
     ));
   end
 
-  // A walk waits for room only behind frames that are due
+  // A walk waits for room only behind frames that are due. A sweep after a
+  // step of less than two turns keeps the due test and is exempt.
   a_sorter_room_for_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-    list_walk_active && !sorter_has_room && !list_flush |-> release_head_due);
+    list_walk_active && !sorter_has_room && !(list_flush && !list_giant) |-> release_head_due);
 
   // List engine
   a_direct_into_loaded :
@@ -194,6 +197,11 @@ module abt_hold_checker
   a_load_once :
   assert property (@(posedge clk) disable iff (!rst_n)
     list_load_op && !list_load_flush && list_load_live |-> !list_entry_loaded);
+
+  // Frames queued during a sweep are admitted before the loader moves on
+  a_queue_before_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    list_load_op && !list_load_flush |-> list_queue_empty);
 
   // Offset records keep offset(R) monotonic in R
   a_records_order :
@@ -242,6 +250,7 @@ bind abt_hold abt_hold_checker #(
     .sorter_keys(u_sorter.key_flat),
     .list_walk_active(list_walk_active),
     .list_flush(u_list.flush_q),
+    .list_giant(u_list.sweep_giant_q),
     .list_admit_op(u_list.op_q == 3'd2),
     .list_admit_done(u_list.admit_done),
     .list_admit_direct(u_list.admit_direct),
@@ -253,6 +262,7 @@ bind abt_hold abt_hold_checker #(
     .list_load_flush(u_list.op_flush_q),
     .list_load_live      (u_list.slot_rdata.valid &&
                         (u_list.slot_rdata.turn == u_list.load_slot_q[AbsW-1:SlotW])),
+    .list_queue_empty(u_list.queue_count_q == '0),
     .release_head_due(u_release.head_due),
     .records_valid0(u_admit.record_q[0].valid),
     .records_valid1(u_admit.record_q[1].valid),

@@ -253,8 +253,8 @@ bind abt_hold abt_hold_formal_checker #(
     .rst_n(rst_n),
     .list_insert        (u_list.op_q == 3'd2 && u_list.admit_done && !u_list.admit_overflow &&
                        !u_list.admit_direct && !u_list.op_drain_q),
-    .list_insert_head(4'(u_list.admit_head)),
-    .list_insert_key(u_list.admit_key),
+    .list_insert_head(4'(u_list.op_head_q)),
+    .list_insert_key(u_list.op_key_q),
     .walk_insert(u_list.walk_insert),
     .walk_insert_head(4'(u_list.walk_cell)),
     .sorter_insert_valid(sorter_insert_valid),

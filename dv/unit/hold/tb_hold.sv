@@ -8,6 +8,8 @@ module tb_hold;
   localparam int unsigned NumCells = 2048;
   localparam int unsigned LeadNs = 128;
   localparam int unsigned WaitBound = 48;  // cycles from due (or admission) to egate
+  localparam int unsigned StallBound = 40;  // cycles of seq_hold_ready low in a row
+  localparam int unsigned GiantDrainBound = 2000;  // cycles from a giant step to the last frame
   localparam int unsigned Watchdog = 2_000_000;
   localparam logic [79:0] Increment = {64'd2, 16'd50972};  // 2.7778 ns a cycle
 
@@ -108,8 +110,11 @@ module tb_hold;
   longint             handshakes           [         $];
   longint             step_cycle;
   longint             walk_drain;
+  int                 step_window;
   int                 head_busy            [  NumCells];
   int unsigned        seed;
+  int                 stall_run;
+  int                 max_stall;
 
   function automatic logic [79:0] ns80(longint unsigned ns);
     return {ns[63:0], 16'd0};
@@ -162,7 +167,7 @@ module tb_hold;
     frame.release_time = release_time;
     frame.accept_cycle = cycle;
     // Frames admitted while the wheel is walked may wait for the walk
-    frame.stepped = (step_cycle >= 0) && (cycle - step_cycle < 8000);
+    frame.stepped = (step_cycle >= 0) && (cycle - step_cycle < step_window);
     frame.past = 1'b0;
     frame.sched = '0;
     if (floor_valid && !earlier(floor_record.boundary, release_time)) begin
@@ -238,8 +243,8 @@ module tb_hold;
 
   // The model decides a frame's fate when it is accepted, so steps keep
   // clear of the admission pipeline
-  task automatic forward_step(longint unsigned ns);
-    repeat (40) @(posedge clk);
+  task automatic forward_step(longint unsigned ns, int clear = 40);
+    repeat (clear) @(posedge clk);
     forward_request = ns80(ns);
     @(posedge clk);
     @(posedge clk);
@@ -343,6 +348,16 @@ module tb_hold;
   function automatic logic [79:0] sched_at(longint at_cycle);
     return accept_sched.exists(at_cycle) ? accept_sched[at_cycle] : '0;
   endfunction
+
+  // Longest run of seq_hold_ready low after init
+  always @(posedge clk) begin
+    if (rst_n && init_done && !in_ready) begin
+      stall_run++;
+      if (stall_run > max_stall) max_stall = stall_run;
+    end else begin
+      stall_run = 0;
+    end
+  end
 
   // Drops
   always @(posedge clk) begin
@@ -645,6 +660,72 @@ module tb_hold;
     end
   endtask
 
+  // A forward step of five turns with frames held: every held frame is due,
+  // although its key looks a few turns ahead
+  task automatic test_giant_step();
+    cfg.slot_limit = 4'd8;
+    for (int i = 0; i < 31; i++) begin
+      send(longint'($urandom_range(100000, 2000)));
+      idle(2);
+    end
+    forward_step(64'(NumSlots) * 256 * 5);
+    drain();
+    if (walk_drain > int'(GiantDrainBound)) begin
+      $display("ERROR: giant step expected the last held frame within %0d cycles seen %0d",
+               GiantDrainBound, walk_drain);
+      errors++;
+    end
+    test_random(100);
+  endtask
+
+  // A step of three turns that lands just after a frame's late test: the
+  // frame was judged before the step and goes to the sorter as due
+  task automatic test_stale_step();
+    int settle;
+    if (!$value$plusargs("settle=%d", settle)) settle = 9;
+    for (int round = 0; round < 4; round++) begin
+      for (int i = 0; i < 20; i++) begin
+        send(longint'($urandom_range(100000, 2000)));
+        idle(2);
+      end
+      idle(40);
+      send(longint'($urandom_range(100000, 2000)));
+      forward_step(64'(NumSlots) * 256 * 3, settle);
+      idle(8000);
+    end
+  endtask
+
+  // Frames every 10 cycles across forward steps of one and a half and of
+  // three turns: admission goes on during the sweeps. Frames admitted in the
+  // sweep, the queue and the walk back from the restart slot wait for them.
+  task automatic test_sweep_traffic();
+    cfg.slot_limit = 4'd8;
+    step_window    = 12000;
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 1000; i++) begin
+        int roll;
+        roll = $urandom_range(99);
+        if (roll < 5) begin
+          send(longint'(cfg.max_hold) + 500 + $urandom_range(20000));
+        end else if (roll < 10) begin
+          send(-longint'(cfg.late_tolerance) - 500 - $urandom_range(20000));
+        end else if (roll < 20) begin
+          send(-longint'($urandom_range(int'(cfg.late_tolerance) - 500, 300)));
+        end else begin
+          send(longint'($urandom_range(40000, 300)));
+        end
+        idle(9);
+      end
+      if (round == 0) forward_step(64'(NumSlots) * 384);
+      if (round == 1) forward_step(64'(NumSlots) * 256 * 3);
+    end
+    if (max_stall > int'(StallBound)) begin
+      $display("ERROR: seq_hold_ready expected low for at most %0d cycles seen %0d", StallBound,
+               max_stall);
+      errors++;
+    end
+  endtask
+
   initial begin
     string test;
     if (!$value$plusargs("test=%s", test)) test = "random";
@@ -657,12 +738,15 @@ module tb_hold;
     cycle                = 0;
     step_cycle           = -1;
     walk_drain           = 0;
+    step_window          = 8000;
     sent_count           = 0;
     accepted_count       = 0;
     errors               = 0;
     released             = 0;
     max_wait             = 0;
     ready_percent        = 100;
+    stall_run            = 0;
+    max_stall            = 0;
     forward_request      = '0;
     backward_request     = '0;
     model_offset         = '0;
@@ -699,6 +783,9 @@ module tb_hold;
       "wrap": test_random(1500);
       "counterexamples": test_counterexamples();
       "reset": test_reset();
+      "giant_step": test_giant_step();
+      "sweep_traffic": test_sweep_traffic();
+      "stale_step": test_stale_step();
       default: begin
         $display("ERROR: test expected a known name seen %s", test);
         errors++;
@@ -732,6 +819,7 @@ module tb_hold;
              seen_drops[DropOverflow], seen_late_releases);
     $display("hold %s: longest wait from due or admission to egate %0d cycles (bound %0d)", test,
              max_wait, WaitBound);
+    $display("hold %s: longest run of seq_hold_ready low %0d cycles", test, max_stall);
     if (step_cycle >= 0)
       $display(
           "hold %s: last frame held across a forward step left %0d cycles after it",
