@@ -167,6 +167,7 @@ because the block cannot tell a frame's start from its middle. Each egress
 port closes any frame that the reset may have left open at the far side
 before it sends traffic. On ``m_radio`` the block sends a 16-byte frame of
 zeros, which the far end always rejects because its version field is 0.
-On ``m_eth`` it sends one beat with tlast and the abort flag.
+On ``m_eth`` it sends one beat with tlast and the abort flag. Both are sent
+a few hundred cycles after the reset ends, before INIT_DONE rises.
 
 .. include:: registers.rst

@@ -171,7 +171,10 @@ Budgets
      - two slots of at most 8 frames
    * - Release
      - first beat within 2 cycles of S
-     - on an idle port with an open gate
+     - on an idle port with an open gate, with held frames spaced as a
+       10 Gb/s MAC delivers them (egate fetches the next frame only once
+       the current one has started, and bufm's first beat follows about
+       17 cycles after a request)
 
 Units
 -----

@@ -98,7 +98,7 @@ def main():
             sys.exit(f"only {len(lines)} {kind} lines to draw from")
         picked += [keys[k] for k in shuf(lines, count, args.seed + kind)]
 
-    next_id = len(existing) + 1
+    next_id = max((int(r.split("\t")[0][1:]) for r in existing), default=0) + 1
     with TABLE.open("a" if existing else "w") as handle:
         if not existing:
             handle.write(HEADER)

@@ -1,5 +1,7 @@
 #!/usr/bin/env python3
-"""Run the mutants of the landed units, each on a copy of the tree, against its test."""
+"""Run the mutants of the landed units, each on a copy of the tree, against its test.
+
+Rows listed in equivalent.tsv are checked by their eqy proof instead."""
 import argparse
 import concurrent.futures
 import pathlib
@@ -10,6 +12,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 MUTANTS = ROOT / "dv" / "mutants"
 WORK = ROOT / "build" / "mutants"
+EQUIVALENT = set()
 
 
 def read_tsv(path):
@@ -23,7 +26,17 @@ def tests_list(unit):
     return path.relative_to(ROOT).as_posix()
 
 
+def prove(row):
+    result = subprocess.run(["bash", "dv/mutants/eqy/run_eqy.sh", row["id"]], cwd=ROOT,
+                            capture_output=True, text=True)
+    (WORK / f"{row['id']}.log").write_text(result.stdout + result.stderr)
+    proved = result.returncode == 0 and f"PASS {row['id']} equivalent" in result.stdout
+    return row, "equivalent" if proved else "equivalence not proved"
+
+
 def run(row):
+    if row["id"] in EQUIVALENT:
+        return prove(row)
     copy = WORK / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
@@ -66,15 +79,19 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--all", action="store_true", help="run every row, landed or not")
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--only", nargs="*", help="run only these rows")
     args = parser.parse_args()
 
     rows = read_tsv(MUTANTS / "table.tsv")
+    EQUIVALENT.update(r["id"] for r in read_tsv(MUTANTS / "equivalent.tsv"))
     landed = {word for line in (MUTANTS / "landed.txt").read_text().splitlines()
               if not line.startswith("#") for word in line.split()}
     waived = {r["id"]: r["reason"] for r in read_tsv(MUTANTS / "waivers.tsv")}
     if len(waived) > 2:
         sys.exit("at most two mutants may be waived")
     rows = [r for r in rows if args.all or r["unit"] in landed]
+    if args.only:
+        rows = [r for r in rows if r["id"] in args.only]
     if not rows:
         sys.exit("no mutant to run")
 
@@ -85,7 +102,7 @@ def main():
             note = ""
             if outcome == "survived" and row["id"] in waived:
                 note = f" (waived: {waived[row['id']]})"
-            elif outcome != "killed":
+            elif outcome not in ("killed", "equivalent"):
                 bad += 1
             print(f"{row['id']} {row['unit']:6} {outcome}{note}  {row['file']}:{row['line']}  "
                   f"'{row['old']}' -> '{row['new']}'")

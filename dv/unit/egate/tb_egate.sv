@@ -721,6 +721,79 @@ module tb_egate;
   end
 
   // ------------------------------------------------------------------
+  // Staging and commit monitor
+  // ------------------------------------------------------------------
+  // Per requested frame, in request order: its beats, the beats taken from
+  // bufm and the beats sent on m_eth
+  int commit_beats [$];
+  int commit_staged[$];
+  int commit_sent  [$];
+  int offers_checked = 0;
+  int idle_requests = 0;
+  int ahead_requests = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commit_beats.delete();
+      commit_staged.delete();
+      commit_sent.delete();
+    end else begin
+      // First beat offered only with 8 of its beats, or all of them, staged
+      if (eth_tvalid && !eth_tuser[0] && commit_sent.size() > 0 && commit_sent[0] == 0) begin
+        int need;
+        need = (commit_beats[0] < 8) ? commit_beats[0] : 8;
+        offers_checked++;
+        if (commit_staged[0] < need) begin
+          $display("ERROR: beats staged at the first-beat offer expected >= %0d seen %0d", need,
+                   commit_staged[0]);
+          errors++;
+        end
+      end
+
+      // A new frame only with none outstanding, or with one on the wire
+      // and at most 12 of its beats left
+      if (req_valid && req_ready && !req_discard && cell_owner.exists(int'(req_head))) begin
+        frame_c f;
+        f = frames[cell_owner[int'(req_head)]];
+        if (commit_beats.size() == 0) begin
+          idle_requests++;
+        end else if (commit_beats.size() == 1 && commit_sent[0] > 0 &&
+                     commit_beats[0] - commit_sent[0] <= 12) begin
+          ahead_requests++;
+        end else begin
+          $display("ERROR: frames outstanding at request of frame %0d %s seen %0d, %0d beats left",
+                   f.id, "expected 0 or 1 near its end", commit_beats.size(),
+                   commit_beats[0] - commit_sent[0]);
+          errors++;
+        end
+        commit_beats.push_back((f.bytes.size() + 7) / 8);
+        commit_staged.push_back(0);
+        commit_sent.push_back(0);
+      end
+
+      // Beats in from bufm, in request order
+      if (beat_valid && beat_ready) begin
+        foreach (commit_staged[i]) begin
+          if (commit_staged[i] < commit_beats[i]) begin
+            commit_staged[i]++;
+            break;
+          end
+        end
+      end
+
+      // Beats out on m_eth
+      if (eth_tvalid && eth_tready && !eth_tuser[0] && commit_sent.size() > 0) begin
+        commit_sent[0]++;
+        if (eth_tlast) begin
+          void'(commit_beats.pop_front());
+          void'(commit_staged.pop_front());
+          void'(commit_sent.pop_front());
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
   // Register side
   // ------------------------------------------------------------------
   task automatic write_entry(int index, bit [7:0] gates, int unsigned interval);
@@ -1568,6 +1641,38 @@ module tb_egate;
     end
   endtask
 
+  // Staging and commit: long queues of mixed lengths on a paced MAC. Each
+  // frame after the first of a round is requested near the end of the one
+  // before, and frames longer than the 8-beat start threshold wait for it.
+  task automatic test_staging();
+    int rounds = 6;
+    eth_paced = 1;
+    for (int round = 0; round < rounds; round++) begin
+      bufm_lat_min   = (round % 2 == 0) ? 2 : 8;
+      bufm_ready_pct = (round < 3) ? 100 : 60;
+      for (int i = 0; i < 40; i++) begin
+        int len;
+        len = (i % 4 == 0) ? $urandom_range(60, 64) :
+              (i % 4 == 1) ? $urandom_range(65, 200) : $urandom_range(200, 1500);
+        send_seq(make_frame(len, $urandom_range(0, 7), ($urandom_range(0, 4) == 0),
+                            $urandom_range(0, 1)));
+      end
+      wait_drained(200000);
+    end
+    $display("staging: %0d clocks of first-beat offers checked, %0d requests on an idle port,",
+             offers_checked, idle_requests);
+    $display("staging: %0d requests behind a frame near its end", ahead_requests);
+    if (offers_checked < 40 * rounds) begin
+      $display("ERROR: clocks of first-beat offers expected >= %0d seen %0d", 40 * rounds,
+               offers_checked);
+      errors++;
+    end
+    if (idle_requests != rounds) begin
+      $display("ERROR: requests on an idle port expected %0d seen %0d", rounds, idle_requests);
+      errors++;
+    end
+  endtask
+
   // Start-up: the closing beat, then ordinary frames
   task automatic test_startup();
     eth_duty = 70;
@@ -1614,6 +1719,7 @@ module tb_egate;
       "pending":      test_pending();
       "rate":         test_rate();
       "banks":        test_banks();
+      "staging":      test_staging();
       default: begin
         $display("ERROR: test name expected a known test seen %s", test_name);
         errors++;

@@ -1,0 +1,14 @@
+// Classes of the top-level testbench
+`timescale 1ps / 1ps
+
+package abt_tb_pkg;
+  import abt_pkg::*;
+
+  `include "abt_tb_util.svh"
+  `include "abt_tb_regs.svh"
+  `include "abt_tb_bfm.svh"
+  `include "abt_tb_model.svh"
+  `include "abt_tb_board.svh"
+  `include "abt_tb_env.svh"
+  `include "abt_tb_tests.svh"
+endpackage

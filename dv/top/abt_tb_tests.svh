@@ -1,0 +1,324 @@
+// Top-level tests, selected with +test=NAME
+
+class abt_traffic;
+  static int unsigned next_uid = 1;
+  abt_rng rng;
+
+  function new(longint unsigned seed);
+    rng = new(seed);
+  endfunction
+
+  function abt_frame make(abt_frame_spec spec);
+    abt_frame f;
+    f = new();
+    f.data = abt_build_frame(spec, rng);
+    if (spec.cut_to > 0) while (f.data.size() > spec.cut_to) void'(f.data.pop_back());
+    f.uid = next_uid++;
+    abt_put_tag(f.data, f.uid);
+    return f;
+  endfunction
+
+  // Port bytes of a random Ethernet size, weighted toward short frames
+  function int random_len(int lo = 60, int hi = 9212);
+    int pick;
+    int len;
+    pick = rng.below(100);
+    if (pick < 45) len = rng.range(60, 127);
+    else if (pick < 80) len = rng.range(128, 1514);
+    else if (pick < 95) len = rng.range(1515, 9212);
+    else len = rng.below(2) ? 60 : 9212;
+    if (len < lo) len = lo;
+    if (len > hi) len = hi;
+    return len;
+  endfunction
+
+  function abt_frame_spec stream_spec(int index, int len);
+    abt_frame_spec spec;
+    spec = new();
+    spec.da = 48'h0200_5EA0_0000 | 48'(index);
+    spec.vlan = 1;
+    spec.vid = 12'(100 + index);
+    spec.pcp = 3'd7;
+    spec.len = len;
+    return spec;
+  endfunction
+
+  // A frame that ends before its header says: a gPTP message cut short, or an 802.3 length field
+  function abt_frame_spec early_last_spec();
+    abt_frame_spec spec;
+    spec = best_effort_spec(rng.range(60, 100));
+    if (rng.below(2)) begin
+      spec.vlan = 1;
+      spec.sync = 1;
+      spec.len = 62;
+      spec.cut_to = rng.range(60, 61);
+    end else begin
+      spec.ethertype = 16'(spec.len - (spec.vlan ? 18 : 14) + 1 + rng.below(200));
+    end
+    return spec;
+  endfunction
+
+  function abt_frame_spec best_effort_spec(int len);
+    abt_frame_spec spec;
+    spec = new();
+    spec.da = {16'h0200, 32'(rng.next())};
+    spec.vlan = rng.below(2);
+    spec.vid = 12'(rng.below(4096));
+    spec.pcp = 3'(rng.below(7));
+    spec.len = len;
+    return spec;
+  endfunction
+
+  // The frame as the sending end puts it on the radio, trailer included
+  function abt_frame radio_frame(abt_frame inner, abt_tb_time_t ingress, bit [15:0] seq, bit [11:0] stream,
+                                 bit [3:0] version = 1);
+    abt_frame f;
+    abt_trailer t;
+    f = inner.copy();
+    t = new();
+    t.ingress = ingress;
+    t.seq = seq;
+    t.stream = stream;
+    t.version = version;
+    t.append(f.data);
+    return f;
+  endfunction
+endclass
+
+class abt_tests;
+  virtual abt_ctl_if ctl;
+  abt_block_env envs[$];
+  abt_modem modems[$];
+  string name;
+  longint unsigned seed = 1;
+  int unsigned frames = 400;
+  longint unsigned max_cycles = 4_000_000;
+  abt_traffic traffic;
+  abt_rng rng;
+  longint unsigned start_cycle;
+  longint unsigned init_cycles;
+
+  function new(virtual abt_ctl_if ctl);
+    this.ctl = ctl;
+  endfunction
+
+  function void add_env(abt_block_env env);
+    envs.push_back(env);
+  endfunction
+
+  function void add_modem(abt_modem modem);
+    modems.push_back(modem);
+  endfunction
+
+  task cycles(longint unsigned n);
+    repeat (n) @(ctl.cb);
+  endtask
+
+  task wait_ns(longint unsigned ns);
+    #(ns * 1000);
+    @(ctl.cb);
+  endtask
+
+  function abt_tb_time_t now_local(int end_index = 0);
+    return envs[end_index].tmon.now;
+  endfunction
+
+  task watchdog();
+    cycles(max_cycles);
+    abt_log::error($sformatf("watchdog in test %s", name), $sformatf("finish within %0d cycles", max_cycles), "still running");
+    finish();
+  endtask
+
+  task finish();
+    abt_cover::report();
+    $display("FIGURE errors = %0d", abt_log::errors);
+    $display("FIGURE cycles = %0d", ctl.cb.cycle - start_cycle);
+    if (abt_log::errors == 0) $display("TEST PASSED %s", name);
+    else $display("FAIL %s with %0d errors", name, abt_log::errors);
+    $finish;
+  endtask
+
+  // Reset every block together, then wait for INIT_DONE and measure the time it took
+  task reset_all(int unsigned reset_cycles = 8);
+    foreach (envs[i]) envs[i].ctl.rst_n = 0;
+    cycles(reset_cycles);
+    foreach (envs[i]) begin
+      envs[i].cfg.reset();
+      envs[i].e2r.reset();
+      envs[i].r2e.reset();
+      envs[i].resets++;
+    end
+    check_idle_in_reset();
+    @(negedge ctl.clk);
+    foreach (envs[i]) envs[i].ctl.rst_n = 1;
+    start_cycle = ctl.cb.cycle;
+    measure_init();
+  endtask
+
+  task check_idle_in_reset();
+    foreach (envs[i]) begin
+      abt_log::check(envs[i].eth_in_monitor.vif.tready === 1'b0, {envs[i].name, " s_eth_tready in reset"}, "0",
+                     $sformatf("%b", envs[i].eth_in_monitor.vif.tready));
+      abt_log::check(envs[i].radio_in_monitor.vif.tready === 1'b0, {envs[i].name, " s_radio_tready in reset"}, "0",
+                     $sformatf("%b", envs[i].radio_in_monitor.vif.tready));
+      abt_log::check(envs[i].radio_out_monitor.vif.tvalid === 1'b0, {envs[i].name, " m_radio_tvalid in reset"}, "0",
+                     $sformatf("%b", envs[i].radio_out_monitor.vif.tvalid));
+      abt_log::check(envs[i].eth_out_monitor.vif.tvalid === 1'b0, {envs[i].name, " m_eth_tvalid in reset"}, "0",
+                     $sformatf("%b", envs[i].eth_out_monitor.vif.tvalid));
+      abt_log::check(envs[i].apb.vif.pready === 1'b0, {envs[i].name, " pready in reset"}, "0",
+                     $sformatf("%b", envs[i].apb.vif.pready));
+    end
+  endtask
+
+  task measure_init();
+    longint unsigned released;
+    released = ctl.cb.cycle;
+    while (envs[0].eth_in_monitor.vif.monitor_cb.tready !== 1'b1 && ctl.cb.cycle - released < 20_000) @(ctl.cb);
+    init_cycles = ctl.cb.cycle - released;
+    abt_log::figure("init_cycles", $sformatf("%0d", init_cycles));
+    abt_log::check(init_cycles >= Cells && init_cycles <= 4096, "cycles from reset release to s_eth_tready",
+                   "2,048 to 4,096", $sformatf("%0d", init_cycles));
+    foreach (envs[i]) envs[i].wait_init();
+  endtask
+
+  // Same increment and the same time at every end, applied in the same cycle
+  // Written as fork-join of both ends: a wait fork here would also wait for the monitors
+  task align_time(abt_tb_time_t value);
+    fork
+      envs[0].set_increment(IncrementTb);
+      if (envs.size() > 1) envs[1].set_increment(IncrementTb);
+    join
+    fork
+      envs[0].load_time(value);
+      if (envs.size() > 1) envs[1].load_time(value);
+    join
+    foreach (envs[i]) envs[i].wait_tbase_idle();
+    cycles(10);
+    for (int i = 1; i < envs.size(); i++)
+      abt_log::check(envs[i].tmon.now == envs[0].tmon.now, $sformatf("%s time_o after the common load", envs[i].name),
+                     abt_time_str(envs[0].tmon.now), abt_time_str(envs[i].tmon.now));
+  endtask
+
+  // A load far from the reset time is a forward step of more than two wheel turns, after
+  // which hold sweeps the wheel (3 cycles a slot) with admission held back, so traffic
+  // starts 25 us later. Test held_after_load covers traffic inside that window.
+  task bring_up(abt_tb_time_t value = abt_tb_time_t'(64'd1_000_000_000) << 16, bit settle = 1);
+    reset_all();
+    abt_log::note("reset done");
+    align_time(value);
+    abt_log::note("time aligned");
+    if (settle) wait_ns(25_000);
+  endtask
+
+  task add_streams(int count, int first = 0, bit hold = 1, bit [2:0] tclass = 7);
+    for (int i = first; i < first + count; i++) begin
+      abt_frame_spec spec;
+      spec = traffic.stream_spec(i, 60);
+      foreach (envs[e]) envs[e].add_stream(i, spec.da, spec.vlan, spec.vid, tclass, hold);
+    end
+  endtask
+
+  // The first frame after initialization is always discarded, so each port gets a sacrificial one
+  task prime_ports();
+    foreach (envs[i]) begin
+      abt_frame f;
+      f = traffic.make(traffic.best_effort_spec(64));
+      envs[i].eth_source.queue.put(f);
+      f = traffic.make(traffic.best_effort_spec(64));
+      if (modems.size() == 0) envs[i].radio_source.queue.put(f);
+    end
+    if (modems.size() != 0) begin
+      // the closing frame of the far end's m_radio already serves as the radio port's first frame
+    end
+    cycles(400);
+    abt_log::note("ports primed");
+  endtask
+
+  function bit all_idle();
+    foreach (envs[i]) if (!envs[i].sources_idle()) return 0;
+    foreach (modems[i]) if (modems[i].in_flight() != 0) return 0;
+    return 1;
+  endfunction
+
+  function int pending_send();
+    int n;
+    n = 0;
+    foreach (envs[i]) n += envs[i].e2r.pending_send() + envs[i].r2e.pending_send();
+    return n;
+  endfunction
+
+  function bit outputs_quiet(longint unsigned quiet_ns);
+    foreach (envs[i]) begin
+      if (envs[i].radio_out_monitor.in_frame || envs[i].eth_out_monitor.in_frame) return 0;
+      if ($time - envs[i].radio_out_monitor.last_activity_ps < quiet_ns * 1000) return 0;
+      if ($time - envs[i].eth_out_monitor.last_activity_ps < quiet_ns * 1000) return 0;
+    end
+    return 1;
+  endfunction
+
+  task drain(longint unsigned limit_ns = 700_000);
+    longint unsigned begin_ps;
+    begin_ps = $time;
+    abt_log::note($sformatf("drain, %0d frames expected", pending_send()));
+    while (!all_idle() && ($time - begin_ps) / 1000 < limit_ns) cycles(64);
+    while (pending_send() > 0 && ($time - begin_ps) / 1000 < limit_ns) cycles(64);
+    // frames the quotas may refuse are not counted as expected, so also wait for quiet ports
+    while (!outputs_quiet(20_000) && ($time - begin_ps) / 1000 < limit_ns) cycles(256);
+    cycles(6000);
+    abt_log::check(all_idle(), "sources and modems after drain", "idle", "busy");
+  endtask
+
+  task final_checks(string when = "after drain");
+    abt_log::note({"final checks ", when});
+    foreach (envs[i]) begin
+      void'(envs[i].e2r.finish());
+      void'(envs[i].r2e.finish());
+      envs[i].check_counters(when);
+      envs[i].check_free_cells(when);
+      abt_log::figure($sformatf("%s.e2r_sent", envs[i].name), $sformatf("%0d", envs[i].e2r.counts.sent));
+      abt_log::figure($sformatf("%s.r2e_sent", envs[i].name), $sformatf("%0d", envs[i].r2e.counts.sent));
+      abt_log::figure($sformatf("%s.sync_checked", envs[i].name), $sformatf("%0d", envs[i].r2e.sync_checked));
+    end
+  endtask
+
+  task main();
+    void'($value$plusargs("test=%s", name));
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("frames=%d", frames));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    abt_log::verbose = $test$plusargs("verbose");
+    traffic = new(seed * 7919 + 17);
+    rng = new(seed * 104_729 + 3);
+    foreach (envs[i]) envs[i].start();
+    foreach (modems[i]) modems[i].run();
+    fork
+      watchdog();
+    join_none
+    $display("test %s seed %0d frames %0d", name, seed, frames);
+    case (name)
+      "apb_regs": test_apb_regs();
+      "counters": test_counters();
+      "reset_alone": test_reset_alone();
+      "reset_first_cycle": test_reset_first_cycle();
+      "reset_traffic": test_reset_traffic();
+      "e2r_path": test_e2r_path();
+      "bad_radio": test_bad_radio();
+      "gptp": test_gptp();
+      "corner_wrap": test_corner_wrap();
+      "corner_backward_step": test_corner_backward_step();
+      "corner_jumbo_block": test_corner_jumbo_block();
+      "corner_sorter_full": test_corner_sorter_full();
+      "held_basic": test_held_basic();
+      "hop_constant_delay": test_hop_constant_delay();
+      "hop_line_rate": test_hop_line_rate(0);
+      "hop_line_rate_small": test_hop_line_rate(1);
+      "hop_time_changes": test_hop_time_changes();
+      "hop_gptp": test_hop_gptp();
+      default: abt_log::error("plusarg +test", "a known test name", name == "" ? "none" : name);
+    endcase
+    finish();
+  endtask
+
+  `include "abt_tb_tests_one.svh"
+  `include "abt_tb_tests_hop.svh"
+endclass

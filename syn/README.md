@@ -37,18 +37,27 @@ A path through a high-fanout net often shows a chain of BUFx2 cells, each drivin
 
 ## Results
 
-These figures were measured at the slow corner, the full design with `make synth` and each unit with `bash syn/run_synth.sh <unit>`. Slack is in picoseconds. A `make synth` run took 17 minutes on a machine shared with simulations.
+Measured with `make synth` at the slow corner, before placement. Slack is in
+picoseconds. The run took 16 minutes on a machine shared with simulations.
 
-| Design | Cells | Macros | Worst slack | TNS |
-|---|---|---|---|---|
-| `abt_top` | 365,074 | 62 | +964.9 | 0 |
-| `abt_tbase` | 15,000 | 0 | +1554.3 | 0 |
-| `abt_stamp` | 36,180 | 1 | +1594.1 | 0 |
-| `abt_parse` (Ethernet side) | 121,675 | 0 | +1609.6 | 0 |
-| `abt_bufm` | 40,078 | 21 | +1054.2 | 0 |
-| `abt_seq` | 24,003 | 4 | +1553.4 | 0 |
-| `abt_hold` | 26,655 | 5 | +1381.8 | 0 |
-| `abt_egate` | 58,878 | 10 | +937.5 | 0 |
-| `abt_csr` | 17,464 | 0 | +1259.7 | 0 |
+| Design | Cells | Macros | Worst slack | TNS | Failing endpoints |
+|---|---|---|---|---|---|
+| `abt_top` | 372,732 | 62 | +744.3 | 0 | 0 |
 
-A unit run puts the full 556 ps input delay on every input, so its worst paths often start at a port. In the full design the neighbouring unit drives those inputs instead, which is why the top can show more slack than `abt_egate` alone.
+Worst path into each unit of the full design, from the same run:
+
+| Unit | Endpoints | Worst slack | Worst path |
+|---|---|---|---|
+| u_csr | 2,723 | +744.3 | `penable` to a counter of `u_counters` |
+| u_e2r_bufm | 9,249 | +961.2 | read row register to the data RAM address |
+| (outputs) | 266 | +980.8 | egress ready FIFO pointer to `m_eth_tdata` |
+| u_egate | 10,640 | +1,084.7 | seq's egate FIFO pointer to the queue entry register |
+| u_tbase | 2,266 | +1,088.6 | slew rate to the slew accumulator |
+| u_hold | 5,840 | +1,107.9 | next RAM read data to a sorter entry |
+| u_r2e_bufm | 10,492 | +1,107.9 | end FIFO count to the admission action |
+| u_seq | 3,580 | +1,175.1 | state RAM read data to the elapsed-time register |
+| u_e2r_parse | 17,879 | +1,234.8 | CAM lookup key to a group result |
+| u_r2e_parse | 2,260 | +1,664.1 | header register to the frame-end stage |
+| u_stamp | 6,791 | +1,667.2 | trailer preparation to the sequence counter flops |
+
+`bash syn/run_synth.sh <unit>` gives the same report for one unit alone.
