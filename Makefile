@@ -20,7 +20,7 @@ lint:
 	slang --quiet -f rtl/abt_top_lint.f --top $(TOP)
 
 test:
-	python3 dv/run_tests.py --list $(sort $(filter-out dv/top/long/%,$(wildcard dv/unit/*/tests.list dv/top/tests.list)))
+	python3 dv/run_tests.py --list $(sort $(wildcard dv/unit/*/tests.list dv/integ/tests.list dv/top/tests.list))
 
 # Full-length runs of the use cases, outside CI
 test-long:
