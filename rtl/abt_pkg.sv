@@ -65,9 +65,9 @@ package abt_pkg;
   } abt_beat_t;
 
   typedef struct packed {
-    logic sync;    // gPTP Sync message (EtherType 0x88F7, message type 0)
-    logic vlan;    // one 802.1Q tag present
-    logic hold;    // stream is held until its release time
+    logic sync;  // gPTP Sync message (EtherType 0x88F7, message type 0)
+    logic vlan;  // one 802.1Q tag present
+    logic hold;  // stream is held until its release time
   } abt_flags_t;
 
   // Travels with a frame from unit to unit
@@ -91,21 +91,21 @@ package abt_pkg;
   } abt_free_t;
 
   typedef enum logic [4:0] {
-    DropMacError      = 5'd0,
-    DropRunt          = 5'd1,
-    DropEarlyLast     = 5'd2,
-    DropOversize      = 5'd3,
-    DropTrailerCrc    = 5'd4,
+    DropMacError       = 5'd0,
+    DropRunt           = 5'd1,
+    DropEarlyLast      = 5'd2,
+    DropOversize       = 5'd3,
+    DropTrailerCrc     = 5'd4,
     DropTrailerVersion = 5'd5,
-    DropUnknownStream = 5'd6,
-    DropNoBuffer      = 5'd7,
-    DropDuplicate     = 5'd8,
-    DropOutOfWindow   = 5'd9,
-    DropTooEarly      = 5'd10,
-    DropLate          = 5'd11,
-    DropOverflow      = 5'd12,
-    DropGateWindow    = 5'd13,
-    DropStartup       = 5'd14
+    DropUnknownStream  = 5'd6,
+    DropNoBuffer       = 5'd7,
+    DropDuplicate      = 5'd8,
+    DropOutOfWindow    = 5'd9,
+    DropTooEarly       = 5'd10,
+    DropLate           = 5'd11,
+    DropOverflow       = 5'd12,
+    DropGateWindow     = 5'd13,
+    DropStartup        = 5'd14
   } abt_drop_e;
 
   localparam int unsigned DropReasons = 15;
@@ -113,18 +113,18 @@ package abt_pkg;
   // One entry of a stream table. The Ethernet side matches on da, vlan
   // and vid; the radio side uses valid, hold and tclass.
   typedef struct packed {
-    logic               valid;
-    logic               hold;
-    logic [ClassW-1:0]  tclass;
-    logic               vlan;
-    logic [11:0]        vid;
-    logic [47:0]        da;
+    logic              valid;
+    logic              hold;
+    logic [ClassW-1:0] tclass;
+    logic              vlan;
+    logic [11:0]       vid;
+    logic [47:0]       da;
   } abt_stream_entry_t;
 
   typedef struct packed {
-    logic [LenW-1:0]               max_len;
-    logic [7:0][ClassW-1:0]        pcp_class;
-    logic [ClassW-1:0]             default_class;
+    logic [LenW-1:0]        max_len;
+    logic [7:0][ClassW-1:0] pcp_class;
+    logic [ClassW-1:0]      default_class;
   } abt_parse_cfg_t;
 
   typedef struct packed {
@@ -134,7 +134,7 @@ package abt_pkg;
 
   typedef struct packed {
     logic [15:0] forward_limit;
-    logic [7:0]  resync_run;
+    logic [7:0] resync_run;
     logic [15:0] timeout;  // units of 65,536 ns, 0 disables
   } abt_seq_cfg_t;
 
@@ -147,22 +147,22 @@ package abt_pkg;
 
   // Time base commands, each value qualified by its write strobe
   typedef struct packed {
-    logic              incr_write;
-    logic [39:0]       incr;         // 8 integer + 32 fraction bits of ns per cycle
-    logic              trim_write;
-    logic [31:0]       trim;         // signed, units of 1/256 ppb
-    logic              load_write;
-    abt_time_t         load_time;
-    logic              step_write;
-    abt_offset_t       step;         // signed
-    logic              slew_write;
-    logic [47:0]       slew;         // signed, 32 ns + 16 fraction bits
-    logic [23:0]       slew_rate;    // largest change of the increment, units of 2^-32 ns
+    logic        incr_write;
+    logic [39:0] incr;        // 8 integer + 32 fraction bits of ns per cycle
+    logic        trim_write;
+    logic [31:0] trim;        // signed, units of 1/256 ppb
+    logic        load_write;
+    abt_time_t   load_time;
+    logic        step_write;
+    abt_offset_t step;        // signed
+    logic        slew_write;
+    logic [47:0] slew;        // signed, 32 ns + 16 fraction bits
+    logic [23:0] slew_rate;   // largest change of the increment, units of 2^-32 ns
   } abt_tbase_ctl_t;
 
   typedef struct packed {
     logic        valid;
-    abt_offset_t size;  // signed
+    abt_offset_t size;   // signed
   } abt_step_t;
 
   typedef struct packed {
@@ -171,20 +171,20 @@ package abt_pkg;
   } abt_gate_entry_t;
 
   typedef struct packed {
-    logic                  enable;
-    logic                  entry_write;
-    logic [QbvIndexW-1:0]  entry_index;
-    abt_gate_entry_t       entry;
-    logic [63:0]           base_time;     // ns
-    logic [31:0]           cycle_time;    // ns
-    logic [QbvIndexW:0]    list_length;   // 1 to 64
-    logic                  change_request;
+    logic                 enable;
+    logic                 entry_write;
+    logic [QbvIndexW-1:0] entry_index;
+    abt_gate_entry_t      entry;
+    logic [63:0]          base_time;       // ns
+    logic [31:0]          cycle_time;      // ns
+    logic [QbvIndexW:0]   list_length;     // 1 to 64
+    logic                 change_request;
   } abt_qbv_ctl_t;
 
   typedef struct packed {
-    logic                  oper_bank;
-    logic                  change_pending;
-    logic                  oper_valid;
+    logic oper_bank;
+    logic change_pending;
+    logic oper_valid;
   } abt_qbv_status_t;
 
   // Cells taken by a frame of len bytes

@@ -1,10 +1,10 @@
 // Asynchronous assert, synchronous release of the block reset
 module abt_reset_sync #(
-  parameter int unsigned Stages = 2
+    parameter int unsigned Stages = 2
 ) (
-  input  logic clk,
-  input  logic rst_n,
-  output logic rst_sync_n
+    input  logic clk,
+    input  logic rst_n,
+    output logic rst_sync_n
 );
 
   // The last stage is the block's asynchronous reset, which Verilator sees as

@@ -1,31 +1,31 @@
 // Synchronous FIFO in flops with valid/ready on both sides. The write side
 // is ready whenever a slot is free; a push and a pop can happen together.
 module abt_sync_fifo #(
-  parameter int unsigned Width = 8,
-  parameter int unsigned Depth = 4,
-  localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1,
-  localparam int unsigned CountW = $clog2(Depth + 1)
+    parameter  int unsigned Width  = 8,
+    parameter  int unsigned Depth  = 4,
+    localparam int unsigned PtrW   = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned CountW = $clog2(Depth + 1)
 ) (
-  input  logic              clk,
-  input  logic              rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic              in_valid,
-  output logic              in_ready,
-  input  logic [Width-1:0]  in_data,
+    input  logic             in_valid,
+    output logic             in_ready,
+    input  logic [Width-1:0] in_data,
 
-  output logic              out_valid,
-  input  logic              out_ready,
-  output logic [Width-1:0]  out_data,
+    output logic             out_valid,
+    input  logic             out_ready,
+    output logic [Width-1:0] out_data,
 
-  output logic [CountW-1:0] count
+    output logic [CountW-1:0] count
 );
 
-  logic [Width-1:0] mem_q [Depth];
-  logic [PtrW-1:0]  wr_ptr_q;
-  logic [PtrW-1:0]  rd_ptr_q;
+  logic [ Width-1:0] mem_q    [Depth];
+  logic [  PtrW-1:0] wr_ptr_q;
+  logic [  PtrW-1:0] rd_ptr_q;
   logic [CountW-1:0] count_q;
-  logic             push;
-  logic             pop;
+  logic              push;
+  logic              pop;
 
   assign in_ready  = (count_q != CountW'(Depth));
   assign out_valid = (count_q != '0);

@@ -126,6 +126,7 @@ These stand as of this version. Each is a line and a reason.
 - The sequence timeout compares times modulo about 3.3 days, so a stream silent for close to a multiple of that is not seen as expired.
 - The hold sorter key drops the fraction bits of S, so frames due in the same nanosecond leave in insertion order.
 - The Ethernet stream CAM is about 120,000 cells. Layout (`make pnr`) has not been set up or run, at full or reduced size, and the gate-level start-from-X check has not been run.
+- The radio-to-Ethernet reservation of 1,570 cells for the scheduled class is checked as a reset value only. A hop test at the minimum radio delay with BRIDGE_DELAY set for the full 272 us range, 65-byte scheduled frames and best effort filling the shared pool has not been written.
 - Line and branch coverage is not measured yet. The top-level tests print their cover points as counters.
 - The top-level tests have no check of frames starting only inside open gate windows; the gate list is checked by the egate unit tests and integ_gates.
 
