@@ -69,9 +69,10 @@ The test command, which CI runs, is:
 make lint elab test mutants
 ```
 
-CI runs these four targets. The whole run takes about 25 minutes on 8
-cores, longer than the ten minutes aimed at, mostly because of the two-block
-hop tests and the mutants.
+CI runs these four targets. The whole run took 13 minutes on 8
+cores in a clean clone (100 tests and 30 mutant rows), longer than the ten
+minutes aimed at, mostly because of the two-block hop tests and the
+mutants.
 
 | Target | What it does |
 |---|---|
