@@ -78,7 +78,7 @@ mutants.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | Every unit and top-level test in `dv/**/tests.list` |
+| `make test` | Every unit, loopback and top-level test listed in `dv/unit/*/tests.list`, `dv/integ/tests.list` and `dv/top/tests.list` |
 | `make test-long` | The long top-level runs |
 | `make formal` | SymbiYosys proofs of bufm and hold at small sizes |
 | `make model` | The Murphi models of the sequence window and the hold pipeline |
