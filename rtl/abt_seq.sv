@@ -4,7 +4,8 @@
 // window is written back from s4. A frame whose stream is still in s2 or s3
 // waits in s1 and then takes the new window from the write-back register
 // instead of the RAM. Accepted frames leave in commit order towards hold or
-// egate, and dropped frames return their cells to bufm.
+// egate, dropped frames return their cells to bufm, and abt_seq_age uses the
+// free RAM cycles to mark streams that have been silent too long.
 module abt_seq
   import abt_pkg::*;
 #(
@@ -14,10 +15,7 @@ module abt_seq
     input  logic         rst_n,
     output logic         init_done,
     input  abt_seq_cfg_t csr_seq_cfg,
-    // The window timeout needs only bits 47 to 16 of the nanoseconds
-    /* verilator lint_off UNUSEDSIGNAL */
     input  abt_time_t    tbase_sched_time,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Commits from bufm
     input  logic      bufm_seq_commit_valid,
@@ -50,7 +48,6 @@ module abt_seq
   localparam int unsigned ShiftW = $clog2(WindowW);
   localparam int unsigned RunW = 8;
   localparam int unsigned SliceW = 32;
-  localparam int unsigned SliceLsb = 16;
   localparam int unsigned GroupW = 8;
   localparam int unsigned Groups = WindowW / GroupW;
   localparam int unsigned GroupCountW = $clog2(GroupW + 1);
@@ -127,6 +124,9 @@ module abt_seq
   logic      [   SeqW-1:0]                  behind_q2;
   logic      [ ShiftW-1:0]                  behind_q3;
   logic      [ SliceW-1:0]                  elapsed_q2;
+  logic                                     stale_q2;
+  logic                                     jumped_q3;
+  logic                                     jumped_q4;
   logic      [ SliceW-1:0]                  slice_q2;
   logic      [ SliceW-1:0]                  slice_q3;
   logic                                     far_q3;
@@ -153,22 +153,33 @@ module abt_seq
   logic                                     forward_q1;
   logic                                     advance_q1;
   logic                                     write_q4;
+  logic                                     accept_q4;
+  logic                                     commit_read;
+  logic                                     ram_busy;
+  logic                                     scrub_read;
+  logic                                     scrub_urgent;
+  logic      [ IndexW-1:0]                  scrub_index;
 
   assign commit_fire = bufm_seq_commit_valid & bufm_seq_commit_ready;
   assign commit_bypass = (bufm_seq_commit_desc.stream == StreamNone);
   assign commit_index = bufm_seq_commit_desc.stream[IndexW-1:0];
+  assign commit_read = commit_fire & ~commit_bypass;
 
   // The RAM has one port and s4 writes in the cycle after its decision, so
   // a commit is refused in every write cycle. A frame of a stream that is
   // in s2 or s3 waits in s1 until the older frame reaches s4.
   assign write_q4 = valid_q4 & ~bypass_q4;
+  assign accept_q4 = write_q4 & (decision_q4 != DecDuplicate) & (decision_q4 != DecOutOfWindow);
   assign hazard_q1 = valid_q1 & ~bypass_q1 &
                      ((valid_q2 & ~bypass_q2 & (index_q2 == index_q1)) |
                       (valid_q3 & ~bypass_q3 & (index_q3 == index_q1)));
   assign forward_q1 = write_q4 & (index_q4 == index_q1);
   assign advance_q1 = valid_q1 & ~hazard_q1;
 
-  assign bufm_seq_commit_ready = init_done_q & ~hazard_q1 & ~write_q4 & commit_credit;
+  // A scrub that has waited long enough takes the next free cycle, so the
+  // commit is refused until it has read.
+  assign bufm_seq_commit_ready = init_done_q & ~hazard_q1 & ~write_q4 & commit_credit &
+                                 ~scrub_urgent;
 
   // Valid bits
   logic [NumStreams-1:0] known_q;
@@ -186,8 +197,9 @@ module abt_seq
   logic    [IndexW-1:0] ram_addr;
   window_t              ram_rdata;
 
-  assign ram_en   = write_q4 | (commit_fire & ~commit_bypass);
-  assign ram_addr = write_q4 ? index_q4 : commit_index;
+  assign ram_busy = write_q4 | commit_read;
+  assign ram_en   = ram_busy | scrub_read;
+  assign ram_addr = write_q4 ? index_q4 : (commit_read ? commit_index : scrub_index);
 
   abt_ram_sp #(
       .Depth(NumStreams),
@@ -221,14 +233,43 @@ module abt_seq
     end
   end
 
+  // Stream age
+  logic [    SliceW-1:0] slice_now;
+  logic                  jump;
+  logic [NumStreams-1:0] stale;
+
+  abt_seq_age #(
+      .NumStreams(NumStreams),
+      .IndexW    (IndexW),
+      .SliceW    (SliceW)
+  ) u_age (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tbase_sched_time(tbase_sched_time),
+      .slice_now       (slice_now),
+      .jump            (jump),
+      .ram_busy        (ram_busy),
+      .ram_last        (ram_rdata.last),
+      .known           (known_q),
+      .scrub_read      (scrub_read),
+      .scrub_index     (scrub_index),
+      .scrub_urgent    (scrub_urgent),
+      .refresh_valid   (accept_q4),
+      .refresh_index   (index_q4),
+      .refresh_jumped  (jumped_q4),
+      .stale           (stale)
+  );
+
   // s1: select the window and take the differences
-  window_t              window_q1;
-  logic                 known_sel_q1;
-  logic    [SliceW-1:0] slice_now;
+  // The stale bit of a forwarded window is the one s4 leaves behind. A jump
+  // in this cycle counts, since the stream's last acceptance was before it.
+  window_t window_q1;
+  logic    known_sel_q1;
+  logic    stale_sel_q1;
 
   assign window_q1    = forward_q1 ? window_q4 : ram_rdata;
   assign known_sel_q1 = forward_q1 | known_q1;
-  assign slice_now    = tbase_sched_time.ns[SliceLsb+:SliceW];
+  assign stale_sel_q1 = ((forward_q1 & accept_q4) ? jumped_q4 : stale[index_q1]) | jump;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -248,6 +289,7 @@ module abt_seq
       ahead_q2   <= desc_q1.seq - window_q1.high;
       behind_q2  <= window_q1.high - desc_q1.seq;
       elapsed_q2 <= slice_now - window_q1.last;
+      stale_q2   <= stale_sel_q1;
       slice_q2   <= slice_now;
     end
   end
@@ -265,7 +307,8 @@ module abt_seq
   assign seen_q2 = window_q2.history[behind_q2[ShiftW-1:0]];
   assign ahead_ok_q2 = (ahead_q2 <= csr_seq_cfg.forward_limit);
   assign expired_q2    = (csr_seq_cfg.timeout != '0) &
-                         ((elapsed_q2[SliceW-1:16] != '0) | (elapsed_q2[15:0] >= csr_seq_cfg.timeout));
+                         (stale_q2 | (elapsed_q2[SliceW-1:16] != '0) |
+                          (elapsed_q2[15:0] >= csr_seq_cfg.timeout));
   assign resync_hit_q2 = ({1'b0, window_q2.run} + 1'b1) >= {1'b0, csr_seq_cfg.resync_run};
   assign far_q2 = (ahead_q2[SeqW-1:ShiftW] != '0);
 
@@ -306,6 +349,7 @@ module abt_seq
       ahead_q3    <= ahead_q2;
       behind_q3   <= behind_q2[ShiftW-1:0];
       slice_q3    <= slice_q2;
+      jumped_q3   <= jump;
       far_q3      <= far_q2;
       decision_q3 <= decision_q2;
     end
@@ -377,6 +421,7 @@ module abt_seq
       index_q4 <= index_q3;
       decision_q4 <= decision_q3;
       window_q4 <= window_next_q3;
+      jumped_q4 <= jumped_q3 | jump;
       unseen_q4   <= (decision_q3 == DecSlide) ?
                      (~window_q3.history & leave_mask_q3 & post_base_mask_q3) : '0;
       excess_q4 <= (decision_q3 == DecSlide && far_q3) ? ahead_q3 - SeqW'(WindowW) : '0;

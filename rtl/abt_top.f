@@ -38,6 +38,7 @@ rtl/abt_parse.sv
 rtl/abt_parse_attr.sv
 rtl/abt_parse_cam.sv
 rtl/abt_parse_trailer.sv
+rtl/abt_seq_age.sv
 rtl/abt_seq.sv
 rtl/abt_stamp.sv
 rtl/abt_tbase.sv

@@ -5,43 +5,52 @@ module abt_seq_checker
     parameter int unsigned NumStreams = Streams,
     parameter int unsigned IndexW = 8
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   init_done,
-    input logic                   bufm_seq_commit_valid,
-    input logic                   bufm_seq_commit_ready,
-    input abt_desc_t              bufm_seq_commit_desc,
-    input logic                   seq_hold_valid,
-    input logic                   seq_hold_ready,
-    input abt_desc_t              seq_hold_desc,
-    input logic                   seq_egate_valid,
-    input logic                   seq_egate_ready,
-    input abt_desc_t              seq_egate_desc,
-    input logic                   seq_bufm_free_valid,
-    input logic                   seq_bufm_free_ready,
-    input abt_free_t              seq_bufm_free,
-    input logic                   seq_csr_drop_valid,
-    input abt_drop_e              seq_csr_drop_reason,
-    input logic                   seq_csr_gap_valid,
-    input logic                   seq_csr_resync,
-    input logic                   valid_q1,
-    input logic                   hazard_q1,
-    input logic                   forward_q1,
-    input logic                   write_q4,
-    input logic                   ram_en,
-    input logic                   commit_fire,
-    input logic                   commit_bypass,
-    input logic                   hold_push,
-    input logic                   hold_push_ready,
-    input logic                   egate_push,
-    input logic                   egate_push_ready,
-    input logic                   free_push,
-    input logic                   free_push_ready,
-    input logic                   accept_q6,
-    input logic                   drop_q6,
-    input logic      [IndexW-1:0] index_q1,
-    input logic      [IndexW-1:0] index_q4
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       init_done,
+    input logic                       bufm_seq_commit_valid,
+    input logic                       bufm_seq_commit_ready,
+    input abt_desc_t                  bufm_seq_commit_desc,
+    input logic                       seq_hold_valid,
+    input logic                       seq_hold_ready,
+    input abt_desc_t                  seq_hold_desc,
+    input logic                       seq_egate_valid,
+    input logic                       seq_egate_ready,
+    input abt_desc_t                  seq_egate_desc,
+    input logic                       seq_bufm_free_valid,
+    input logic                       seq_bufm_free_ready,
+    input abt_free_t                  seq_bufm_free,
+    input logic                       seq_csr_drop_valid,
+    input abt_drop_e                  seq_csr_drop_reason,
+    input logic                       seq_csr_gap_valid,
+    input logic                       seq_csr_resync,
+    input logic                       valid_q1,
+    input logic                       hazard_q1,
+    input logic                       forward_q1,
+    input logic                       write_q4,
+    input logic                       ram_en,
+    input logic                       commit_fire,
+    input logic                       commit_bypass,
+    input logic                       hold_push,
+    input logic                       hold_push_ready,
+    input logic                       egate_push,
+    input logic                       egate_push_ready,
+    input logic                       free_push,
+    input logic                       free_push_ready,
+    input logic                       accept_q6,
+    input logic                       drop_q6,
+    input logic      [    IndexW-1:0] index_q1,
+    input logic      [    IndexW-1:0] index_q4,
+    input logic                       accept_q4,
+    input logic                       jumped_q4,
+    input logic                       scrub_read,
+    input logic                       scrub_urgent,
+    input logic      [NumStreams-1:0] stale
 );
+
+  // Longest run of cycles without a scrub read: the wait before commits
+  // are refused plus four write-backs still in the pipeline
+  localparam int unsigned ScrubGapMax = 16;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -77,6 +86,37 @@ module abt_seq_checker
   // One RAM access a cycle: no read of a commit in a write cycle
   assert property (write_q4 |-> !(commit_fire && !commit_bypass));
   assert property (commit_fire && !commit_bypass |-> ram_en);
+
+  // The scrub reads only in a free cycle, and always within the gap
+  logic [7:0] scrub_gap_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_gap_q <= '0;
+    end else if (scrub_read) begin
+      scrub_gap_q <= '0;
+    end else if (scrub_gap_q != '1) begin
+      scrub_gap_q <= scrub_gap_q + 1'b1;
+    end
+  end
+
+  assert property (scrub_read |-> !write_q4 && !(commit_fire && !commit_bypass));
+  assert property (scrub_gap_q <= 8'(ScrubGapMax));
+  assert property (scrub_urgent |-> !bufm_seq_commit_ready);
+
+  // Only the write-back of an accepted frame clears a stale bit, and only
+  // if no jump came after its acceptance time
+  assert property ((($past(
+      stale
+  ) & ~stale) != '0) |-> $past(
+      accept_q4
+  ) && !$past(
+      jumped_q4
+  ) && (($past(
+      stale
+  ) & ~stale) == (NumStreams'(1) << $past(
+      index_q4
+  ))));
 
   // A frame that waited in s1 resumes only on forwarded state, because
   // its RAM data is stale and may have been overwritten by a write
@@ -144,5 +184,10 @@ bind abt_seq abt_seq_checker #(
     .accept_q6            (accept_q6),
     .drop_q6              (drop_q6),
     .index_q1             (index_q1),
-    .index_q4             (index_q4)
+    .index_q4             (index_q4),
+    .accept_q4            (accept_q4),
+    .jumped_q4            (jumped_q4),
+    .scrub_read           (scrub_read),
+    .scrub_urgent         (scrub_urgent),
+    .stale                (stale)
 );

@@ -5,6 +5,8 @@ module tb_seq;
   localparam int unsigned NumStreams = Streams;
   localparam int unsigned Window = 64;
   localparam longint unsigned SliceNs = 65536;
+  localparam longint unsigned SliceMask = (64'd1 << 48) - 1;
+  localparam longint unsigned AliasNs = 64'd1 << 48;
 
   typedef enum int {
     RefFirst,
@@ -27,12 +29,12 @@ module tb_seq;
 
   // Window model: numbers kept as a set, pruned as the window moves
   class stream_model;
-    bit          valid;
-    int unsigned high;
-    bit          seen[int unsigned];
-    longint      since_base;
-    int unsigned run;
-    int unsigned last;
+    bit              valid;
+    int unsigned     high;
+    bit              seen[int unsigned];
+    longint          since_base;
+    int unsigned     run;
+    longint unsigned last;
   endclass
 
   function automatic int unsigned distance(int unsigned a, int unsigned b);
@@ -45,6 +47,11 @@ module tb_seq;
   logic init_done;
   abt_seq_cfg_t cfg;
   abt_time_t sched_time;
+  abt_time_t tb_time;
+  abt_time_t tbase_time;
+  abt_time_t tbase_local;
+  bit use_tbase = 1'b0;
+  abt_tbase_ctl_t tbase_ctl;
   logic commit_valid;
   logic commit_ready;
   abt_desc_t commit_desc;
@@ -64,6 +71,22 @@ module tb_seq;
   logic resync;
 
   always #1 clk = ~clk;
+
+  // Schedule time comes from the testbench or, in one test, from abt_tbase
+  assign sched_time = use_tbase ? tbase_time : tb_time;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  abt_tbase u_tbase (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .csr_tbase_ctl     (tbase_ctl),
+      .tbase_local_time  (tbase_local),
+      .tbase_sched_time  (tbase_time),
+      .tbase_sched_offset(),
+      .tbase_step        (),
+      .tbase_csr_busy    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   abt_seq #(
       .NumStreams(NumStreams)
@@ -99,7 +122,9 @@ module tb_seq;
   abt_desc_t exp_egate[$];
   abt_free_t exp_free[$];
   event_t exp_events[$];
-  int unsigned model_now;
+  // Schedule time in slices since the start, never wrapped
+  longint unsigned model_now;
+  longint unsigned model_time_seen;
   int errors = 0;
   longint cycle = 0;
   longint watchdog_limit = 2_000_000;
@@ -141,7 +166,7 @@ module tb_seq;
       m = models[desc.stream];
       behind = distance(m.high, n);
       ahead = distance(n, m.high);
-      expired = (cfg.timeout != 0) && ((model_now - m.last) >= 32'(cfg.timeout));
+      expired = (cfg.timeout != 0) && ((model_now - m.last) >= 64'(cfg.timeout));
       if (!m.valid) decision = RefFirst;
       else if (behind < Window && !m.seen.exists(n)) decision = RefWindow;
       else if (behind >= Window && ahead <= cfg.forward_limit) decision = RefSlide;
@@ -358,11 +383,17 @@ module tb_seq;
     @(negedge clk);
   endtask
 
+  // Schedule time never runs backward, so a smaller value is a jump past
+  // the wrap of the nanoseconds
+  function automatic void advance_model(longint unsigned ns);
+    model_now += ((ns >> 16) - (sched_time.ns >> 16)) & SliceMask;
+  endfunction
+
   task automatic set_time_ns(longint unsigned ns);
     @(negedge clk);
-    sched_time.ns = ns;
-    sched_time.frac = '0;
-    model_now = 32'(ns / SliceNs);
+    advance_model(ns);
+    tb_time.ns   = ns;
+    tb_time.frac = '0;
   endtask
 
   task automatic expect_decision(ref_decision_e want, string what);
@@ -380,6 +411,24 @@ module tb_seq;
     reset_models();
     rst_n <= 1'b1;
   endtask
+
+  // Time moves by a few slices, or in the last phase now and then by a
+  // whole number of alias periods of a 32-bit slice difference
+  bit big_jumps = 1'b0;
+
+  function automatic longint unsigned random_advance();
+    if (big_jumps && $urandom_range(19) == 0) begin
+      case ($urandom_range(
+          3
+      ))
+        0: return AliasNs * longint'($urandom_range(3, 1)) + longint'($urandom_range(40)) * 16384;
+        1: return AliasNs - longint'($urandom_range(40)) * 16384;
+        2: return (longint'($urandom_range(65537, 65535))) * SliceNs;
+        default: return {1'b0, 31'($urandom), $urandom};
+      endcase
+    end
+    return longint'($urandom_range(40)) * 16384;
+  endfunction
 
   // Random traffic
   int unsigned send_next[NumStreams];
@@ -434,7 +483,7 @@ module tb_seq;
       // Time moves only while the pipeline is empty
       if ($urandom_range(99) == 0) begin
         drain();
-        set_time_ns(sched_time.ns + longint'($urandom_range(40)) * 16384);
+        set_time_ns(sched_time.ns + random_advance());
       end
     end
     drain();
@@ -451,6 +500,7 @@ module tb_seq;
       cfg.resync_run = (phase == 1) ? 8'd1 : 8'($urandom_range(6, 2));
       cfg.timeout = (phase == 2) ? 16'd0 : 16'($urandom_range(12, 1));
       ready_percent = (phase == 0) ? 100 : (phase == 1) ? 60 : (phase == 2) ? 20 : 85;
+      big_jumps = (phase == 3);
       $display("phase %0d: forward_limit %0d resync_run %0d timeout %0d ready %0d%%", phase,
                cfg.forward_limit, cfg.resync_run, cfg.timeout, ready_percent);
       random_traffic(seed_frames / 4, (phase == 3) ? 40 : 6);
@@ -521,13 +571,13 @@ module tb_seq;
     // Time of acceptance is taken in the cycle after the handshake
     apply_reset();
     set_time_ns(100 * SliceNs);
-    model_now = 105;
-    commit_desc = make_desc(3, 10);
+    model_now += 5;
+    commit_desc  = make_desc(3, 10);
     commit_valid = 1'b1;
     do @(posedge clk); while (!(commit_valid && commit_ready));
     @(negedge clk);
-    sched_time.ns = 105 * SliceNs;
-    commit_valid  = 1'b0;
+    tb_time.ns   = 105 * SliceNs;
+    commit_valid = 1'b0;
     drain();
     set_time_ns((105 + 9) * SliceNs);
     commit(3, 10);
@@ -630,6 +680,227 @@ module tb_seq;
     drain();
   endtask
 
+
+  // Long silences: jumps of schedule time, a slow climb through the alias
+  // period, the scrub meeting a write-back, and loads through abt_tbase
+  int jump_count = 0;
+  int cancel_near = 0;
+  int cancel_far = 0;
+  int urgent_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.jump) jump_count++;
+    if (rst_n && u_dut.scrub_urgent) urgent_cycles++;
+    if (rst_n && u_dut.u_age.scrub_q1 && u_dut.accept_q4 &&
+        u_dut.index_q4 == u_dut.u_age.scrub_index_q1)
+      cancel_near++;
+    if (rst_n && u_dut.u_age.scrub_q2 && u_dut.accept_q4 &&
+        u_dut.index_q4 == u_dut.u_age.scrub_index_q2)
+      cancel_far++;
+  end
+
+  // Stream s sent 0 to 40, then its sender restarted at 0
+  task automatic restart_after(int unsigned s, longint unsigned silence_ns, ref_decision_e want,
+                               string what);
+    for (int n = 0; n <= 40; n++) commit(s, n);
+    drain();
+    set_time_ns(tb_time.ns + silence_ns);
+    commit(s, 0);
+    drain();
+    expect_decision(want, what);
+  endtask
+
+  task automatic climb(longint unsigned total_slices, int streams);
+    int unsigned next_number[int unsigned];
+    longint unsigned left = total_slices;
+    int start_jumps = jump_count;
+    fork
+      begin
+        while (left > 0) begin
+          longint unsigned step = (left > 65535) ? 65535 : left;
+          @(negedge clk);
+          advance_model(tb_time.ns + step * SliceNs);
+          tb_time.ns = tb_time.ns + step * SliceNs;
+          left -= step;
+        end
+      end
+      begin
+        // Traffic of other streams keeps the RAM busy in bursts; only
+        // in-order numbers, so their decisions do not depend on time
+        while (left > 0) begin
+          int unsigned s = 100 + $urandom_range(streams - 1);
+          if (!next_number.exists(s)) next_number[s] = 1000;
+          commit(s, next_number[s], ($urandom_range(3) == 0) ? $urandom_range(20) : 0);
+          next_number[s]++;
+        end
+      end
+    join
+    drain();
+    $display("climb: %0d slices, %0d jumps seen", total_slices, jump_count - start_jumps);
+    if (jump_count != start_jumps) begin
+      $display("ERROR: climb expected no jump seen %0d", jump_count - start_jumps);
+      errors++;
+    end
+  endtask
+
+  task automatic tbase_load(longint unsigned ns);
+    @(negedge clk);
+    tbase_ctl.load_write = 1'b1;
+    tbase_ctl.load_time.ns = ns;
+    tbase_ctl.load_time.frac = '0;
+    @(negedge clk);
+    tbase_ctl.load_write = 1'b0;
+    repeat (10) @(negedge clk);
+  endtask
+
+  always @(posedge clk) begin
+    if (use_tbase) begin
+      model_now += ((tbase_time.ns >> 16) - (model_time_seen >> 16)) & SliceMask;
+      model_time_seen = tbase_time.ns;
+    end
+  end
+
+  task automatic test_age();
+    longint unsigned start_ns;
+    cfg.forward_limit = 16'd1000;
+    cfg.resync_run = 8'd4;
+    cfg.timeout = 16'd10;
+
+    // A load just past the alias period, and the same near the wrap of the ns
+    apply_reset();
+    set_time_ns(64'd5_000_000_000);
+    restart_after(20, AliasNs + 3 * SliceNs, RefTimeout, "restart after one alias period");
+    restart_after(21, 2 * AliasNs + 2 * SliceNs, RefTimeout, "restart after two alias periods");
+    restart_after(22, AliasNs - 2 * SliceNs, RefTimeout, "restart just short of the alias period");
+    restart_after(23, 65536 * SliceNs, RefTimeout, "restart after 2^16 slices");
+    restart_after(24, 65535 * SliceNs, RefTimeout, "restart after 2^16 - 1 slices");
+    restart_after(25, 9 * SliceNs, RefDuplicate, "restart within the timeout");
+    set_time_ns(64'hFFFF_FFFF_FFF0_0000);
+    restart_after(26, AliasNs + 3 * SliceNs, RefTimeout, "restart across the ns wrap");
+    restart_after(27, 4 * SliceNs, RefDuplicate, "restart within the timeout after the wrap");
+
+    // A jump at every distance behind a frame in the pipeline: the frame
+    // keeps the time it took in s1, so only a jump after that expires it
+    for (int distance = 0; distance < 6; distance++) begin
+      longint unsigned start_ns = tb_time.ns;
+      for (int n = 0; n <= 40; n++) commit(30 + distance, n);
+      drain();
+      if (distance == 0) advance_model(start_ns + AliasNs + 3 * SliceNs);
+      commit_desc  = make_desc(30 + distance, 41);
+      commit_valid = 1'b1;
+      do @(posedge clk); while (!(commit_valid && commit_ready));
+      @(negedge clk);
+      commit_valid = 1'b0;
+      repeat (distance) @(negedge clk);
+      if (distance != 0) advance_model(start_ns + AliasNs + 3 * SliceNs);
+      tb_time.ns = start_ns + AliasNs + 3 * SliceNs;
+      drain();
+      commit(30 + distance, 0);
+      drain();
+      expect_decision((distance == 0) ? RefDuplicate : RefTimeout, $sformatf(
+                      "restart after a jump %0d cycles behind the last frame", distance));
+    end
+
+    // A jump in the very cycle in which the restart takes its time
+    for (int n = 0; n <= 40; n++) commit(36, n);
+    drain();
+    start_ns = tb_time.ns;
+    advance_model(start_ns + AliasNs + 3 * SliceNs);
+    commit_desc  = make_desc(36, 0);
+    commit_valid = 1'b1;
+    do @(posedge clk); while (!(commit_valid && commit_ready));
+    @(negedge clk);
+    commit_valid = 1'b0;
+    tb_time.ns   = start_ns + AliasNs + 3 * SliceNs;
+    drain();
+    expect_decision(RefTimeout, "restart that takes its time in the cycle of a jump");
+
+    // Back-to-back frames of one stream with a jump between their times:
+    // the second forwards a window that the jump has made stale
+    for (int n = 0; n <= 40; n++) commit(37, n);
+    drain();
+    start_ns = tb_time.ns;
+    commit_desc = make_desc(37, 41);
+    commit_valid = 1'b1;
+    do @(posedge clk); while (!(commit_valid && commit_ready));
+    @(negedge clk);
+    advance_model(start_ns + AliasNs + 3 * SliceNs);
+    commit_desc = make_desc(37, 0);
+    do @(posedge clk); while (!(commit_valid && commit_ready));
+    @(negedge clk);
+    commit_valid = 1'b0;
+    tb_time.ns   = start_ns + AliasNs + 3 * SliceNs;
+    drain();
+    expect_decision(RefTimeout,
+                    "restart forwarded behind a frame that took its time before a jump");
+
+    // A slow climb through the alias period in steps under 2^16 slices, so
+    // only the scrub can see it, with the RAM busy in bursts
+    apply_reset();
+    set_time_ns(64'd7_000_000_000);
+    for (int n = 0; n <= 40; n++) commit(40, n);
+    drain();
+    climb((64'd1 << 32) + 3, 12);
+    for (int n = 0; n <= 40; n++) commit(41, n);
+    drain();
+    commit(41, 0);
+    drain();
+    expect_decision(RefDuplicate, "restart of a stream that just sent");
+    commit(40, 0);
+    drain();
+    expect_decision(RefTimeout, "restart after a slow climb through the alias period");
+
+    // The scrub reads a stream just before a frame of it is written back.
+    // An old acceptance time must not mark the fresh window stale.
+    $display("scrub: %0d cycles with commits refused so far", urgent_cycles);
+    if (urgent_cycles == 0) begin
+      $display("ERROR: scrub expected to wait for a free cycle seen none");
+      errors++;
+    end
+    apply_reset();
+    set_time_ns(64'd9_000_000_000);
+    cancel_near = 0;
+    cancel_far  = 0;
+    for (int offset = 0; offset < 16; offset++) begin
+      int unsigned s = 60;
+      for (int n = 0; n <= 40; n++) commit(s, 100 * offset + n);
+      drain();
+      set_time_ns(tb_time.ns + 70000 * SliceNs);
+      do @(posedge clk); while (!(u_dut.scrub_read && u_dut.scrub_index == 8'(s - 2)));
+      repeat (offset) @(negedge clk);
+      commit(s, 100 * offset + 41);
+      drain();
+      commit(s, 100 * offset + 41);
+      drain();
+      expect_decision(RefDuplicate, $sformatf("copy after a scrub at offset %0d", offset));
+    end
+    $display("scrub results cancelled: %0d one cycle after the read, %0d two cycles after",
+             cancel_near, cancel_far);
+    if (cancel_near == 0 || cancel_far == 0) begin
+      $display("ERROR: scrub cancels expected at both distances seen %0d and %0d", cancel_near,
+               cancel_far);
+      errors++;
+    end
+
+    // Loads through the time base: backward leaves schedule time alone,
+    // forward by more than the alias period expires the stream
+    apply_reset();
+    model_time_seen = 0;
+    use_tbase = 1'b1;
+    tbase_load(64'd3_000_000_000_000);
+    for (int n = 0; n <= 40; n++) commit(70, n);
+    drain();
+    tbase_load(64'd3_000_000_000_000 - AliasNs - 3 * SliceNs);
+    commit(70, 0);
+    drain();
+    expect_decision(RefDuplicate, "restart after a backward load");
+    tbase_load(tbase_local.ns + AliasNs + 3 * SliceNs);
+    commit(70, 1);
+    drain();
+    expect_decision(RefTimeout, "restart after a forward load");
+    use_tbase = 1'b0;
+  endtask
+
   initial begin
     int seed;
     seed = 1;
@@ -639,7 +910,8 @@ module tb_seq;
     rst_n = 1'b0;
     commit_valid = 1'b0;
     commit_desc = '0;
-    sched_time = '0;
+    tb_time = '0;
+    tbase_ctl = '0;
     model_now = 0;
     cfg = '0;
     for (int s = 0; s < NumStreams; s++) stream_hold[s] = $urandom_range(1);
@@ -652,8 +924,9 @@ module tb_seq;
       "random":   test_random();
       "review":   test_review();
       "directed": test_directed();
+      "age":      test_age();
       default: begin
-        $display("ERROR: test expected random, review or directed seen %s", test_name);
+        $display("ERROR: test expected random, review, directed or age seen %s", test_name);
         errors++;
       end
     endcase
