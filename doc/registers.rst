@@ -376,8 +376,14 @@ Hold, sequence and egress
      - 15:0
      - RW
      - 16
-     - Stream timeout in units of 65,536 ns (16 is about 1 ms). 0
-       disables it.
+     - Stream timeout in slices of 65,536 ns, a slice number being
+       schedule time in ns shifted right by 16. A frame that the sequence
+       window would drop becomes its stream's new base when the slice
+       number has advanced by at least this value since the stream's last
+       accepted frame, however long ago that was. A silence of value x
+       65,536 ns or more therefore expires, and one of (value - 1) x
+       65,536 ns or less never does. 0 disables it. The reset value is
+       about 1 ms.
    * - 0x220
      - EGRESS_LATENCY
      - 31:0

@@ -22,7 +22,7 @@ Port                        Dir    Meaning
 =========================== ====== ============================================
 ``init_done``               out    Window state ready, one cycle after reset
 ``csr_seq_cfg``             in     ``forward_limit``, ``resync_run``, ``timeout``
-``tbase_sched_time``        in     Schedule time, bits 47 to 16 of ns are used
+``tbase_sched_time``        in     Schedule time, bits 63 to 16 of ns are used
 ``bufm_seq_commit_*``       in     Committed frames (valid/ready, ``abt_desc_t``)
 ``seq_hold_*``              out    Accepted frames with ``flags.hold`` set
 ``seq_egate_*``             out    Accepted frames with ``flags.hold`` clear
@@ -112,15 +112,22 @@ Timeout
 
 A sender that restarts at a low number after a link loss sends numbers that
 fall inside the 64 behind ``high``. They are all duplicates, so rule 7 never
-sees them. The timeout breaks this. Each accepted frame stores a 32-bit slice
-of schedule time, ``tbase_sched_time.ns[47:16]`` (units of 65,536 ns). The
-timeout has expired when ``timeout`` is not 0 and
+sees them. The timeout breaks this. Time is counted in slices of 65,536 ns,
+the slice number being ``ns >> 16`` of schedule time. The timeout has
+expired when ``timeout`` is not 0 and schedule time has advanced by at least
+``timeout`` slices since the stream's last accepted frame, however long the
+silence has been.
 
-``(slice_now - slice_last) mod 2^32 >= timeout``
+Each accepted frame stores the low 32 bits of its slice number,
+``tbase_sched_time.ns[47:16]``, in ``last``. For a silence under 2^16 slices
+(4.3 s) the 32-bit difference of slice numbers is exact, and that covers
+every value of ``timeout``. A longer silence is marked by the stream's stale
+bit (see `Stale bits`_), and a stale stream has expired for any non-zero
+``timeout``. The test is therefore
 
-The difference wraps after 2^32 slices (about 3.3 days), so a stream idle for
-longer sees its idle time modulo that. The compare is split over two
-pipeline stages (subtract in s1, compare in s2).
+``stale or (slice_now - last) mod 2^32 >= timeout``
+
+with the subtract in s1 and the compare in s2.
 
 The timeout applies only to a frame that rules 1 to 4 do not accept. A stream
 that merely paused keeps its history, its duplicate protection and its gap
@@ -139,6 +146,64 @@ duplicates and 2 becomes the base.
 The acceptance time is the schedule time in the cycle in which the frame
 leaves s1. For a frame that did not wait, that is the cycle after the commit
 handshake.
+
+Stale bits
+^^^^^^^^^^
+
+Each stream has a stale bit in flops (``abt_seq_age``), cleared by reset. The
+bit says that the stream's last acceptance lies 2^16 slices or more in the
+past. It is set in two ways:
+
+* The scrub reads the state word of one stream at a time, in turn, in a
+  cycle in which neither a commit nor a write-back uses the RAM, and at most
+  once every 4 cycles. Two cycles after the read it sets the stream's bit if
+  the stream is valid and ``slice_now - last`` is 2^16 or more.
+* A jump of schedule time. When the slice number moves by 2^16 or more from
+  one cycle to the next, every bit is set in that cycle, because every
+  stream has then been silent longer than any timeout.
+
+The write-back in s4 of an accepted frame clears its stream's bit, unless a
+jump came after the frame took its acceptance time. A dropped frame leaves
+the bit as it is.
+
+The scrub must visit a stream often enough that the 32-bit difference is
+still exact when it looks. When the scrub has waited 12 cycles without a
+free cycle, the commit port is refused until it has read, and the
+write-backs still in the pipeline hold it off for at most 4 more cycles. No
+more than 16 cycles pass without a scrub read, so every stream is read at
+least once in 256 x 17 = 4,352 cycles (12.1 µs). With radio traffic at one
+frame in 10 cycles the RAM is free in 8 of them, the refusal never happens,
+and a pass over all streams takes little more than the 1,024 cycles of an
+idle port. Between two reads of
+a stream, schedule time can advance by at most 4,352 x (2^16 - 1) slices,
+under 2^29, because a larger move in one cycle is a jump. A stream whose bit
+is clear has therefore been silent for less than 2^30 slices, so its
+difference never wraps. Note that the scrub period does not delay an
+expiry. The exact difference decides up to 2^16 slices, and the bit only
+takes over beyond that.
+
+The jump test compares the 48-bit slice number with that of the previous
+cycle. The move is under 2^16 exactly when the upper 32 bits (``ns[63:32]``)
+are unchanged and the lower 16 (``ns[31:16]``) have not decreased, or when
+the upper bits have gone up by one and the lower 16 have decreased. Two
+32-bit equality compares and one 16-bit compare do this without a 48-bit
+subtract. A single step of the time base is under 2^63 ns, so the 48-bit
+difference does not alias.
+
+Schedule time never runs backward, but steps and loads move it as follows:
+
+* A forward step or load of under 2^16 slices counts as silence, like time
+  passing. With ``timeout`` 16 (1 ms), a step of +2 ms expires every stream,
+  and the next frame of each that would be dropped becomes its new base.
+* A forward step or load of 2^16 slices or more sets every stale bit. For
+  example, a load that moves schedule time forward by 2^48 ns plus 3 slices
+  (one alias period of the 32-bit difference, about 3.26 days) leaves a
+  difference of 3, but the stream has expired.
+* A backward step or load leaves schedule time running. The timeout keeps
+  counting the silence in schedule time, so no stream expires earlier or
+  later because of it. The time base takes the size of a load modulo 2^80,
+  so a load more than 2^63 ns below local time is a forward step, and seq
+  treats it as one.
 
 Pipeline and bypass
 ^^^^^^^^^^^^^^^^^^^
@@ -161,14 +226,16 @@ s6     Pulses, push to the hold, egate or free queue
 ====== ===========================================================================
 
 The RAM has one port. s4 writes in every cycle in which it holds a stream
-frame, and the commit port is not ready in that cycle. A frame of the same
+frame, and the commit port is not ready in that cycle. The scrub reads in
+cycles that neither a write nor a commit uses. A frame of the same
 stream as a frame in s2 or s3 waits in s1 (and the port is not ready). When
 the older frame reaches s4, the waiting frame takes the new window from the
 s4 register instead of the RAM. The RAM data of a waiting frame is never used,
 because the write in s4 replaces the read data. Two frames of one stream
 therefore pass at one every three cycles, and frames of different streams at
-one every two cycles. Both are well above the one frame per 10 cycles that
-bufm can deliver. The testbench measured 2.99 and 1.98 cycles a frame.
+one every two cycles, less the cycles in which the scrub claims the port.
+Both are well above the one frame per 10 cycles that bufm can deliver. The
+testbench measured 2.99 and 2.10 cycles a frame.
 
 Outcomes where requests meet:
 
@@ -179,6 +246,22 @@ Outcomes where requests meet:
   the write, or it forwards from s4. Both give the same result.
 * A stream frame and a frame of stream 0xFFF: 0xFFF frames do not use the RAM
   and never wait, but they are still refused in s4's write cycles.
+* A scrub read of a stream and the write-back of an accepted frame of the
+  same stream one or two cycles later: the scrub has read the old
+  acceptance time, so its result is discarded. Without this the bit would
+  be set after the write-back had cleared it, and a copy of the frame that
+  follows within the timeout would be taken as a new base.
+* A scrub read and a later write-back of an accepted frame: the write-back
+  clears the bit that the scrub set.
+* A scrub read and the write-back of a dropped frame: the scrub's result
+  stands, because a drop does not change ``last``.
+* A frame that leaves s1 in the cycle in which the scrub sets its stream's
+  bit: the frame does not see the bit, but its own difference is 2^16 or
+  more as well, so the decision is the same.
+* A frame that forwards from s4 takes the stale bit that s4 leaves behind,
+  and a jump in the cycle it leaves s1 counts for it.
+* A jump and a write-back in the same cycle: the jump wins, because the
+  frame took its time before it.
 
 The outputs go through three 8-entry queues. A commit is taken only if every
 queue has room for it and for every frame already in s1 to s6, so the
@@ -187,8 +270,9 @@ pipeline never stalls on its outputs and backpressure reaches bufm as a low
 frames of one stream never overtake each other.
 
 Synthesized alone onto ASAP7 (``syn/run_synth.sh abt_seq``), the unit has
-24,003 cells and four 256x32 macros, and its worst path has 1.55 ns of slack
-at the slow corner before placement. Layout was not run.
+27,221 cells and four 256x32 macros, and its worst path has 1.46 ns of slack
+at the slow corner before placement. That path is the increment of the
+upper slice bits in the jump test. Layout was not run.
 
 Decisions use ``csr_seq_cfg`` as it is in the cycle the frame is in s2. A
 reset clears the valid bits and the queues. Frames in the pipeline are lost,
@@ -231,10 +315,12 @@ loaded 8-core machine. A model with one wrong line fails within a second:
 no forward, no wait in s1, the jump count off by one, gaps counted behind
 the base, or the acceptance time taken in s3.
 
-Left out: more than one frame of stream 0xFFF in flight, a second stream (forwarding between streams is matched by index,
-which the testbench covers with interleaved streams), the output queues and
-the credit, configuration changes, and idle times longer than the slice
-counter's wrap. The sender sends only while the pipeline is empty, so at most
+Left out: more than one frame of stream 0xFFF in flight, a second stream
+(forwarding between streams is matched by index, which the testbench covers
+with interleaved streams), the output queues and the credit, configuration
+changes, and the stale bits with their scrub and jumps. The model's time
+never reaches 2^16 slices, so the stale bits would not change its outcomes,
+and the unit test ``seq_age`` covers them. The sender sends only while the pipeline is empty, so at most
 two frames are in the pipeline at once, which is enough to exercise the wait
 and the forward.
 
@@ -270,6 +356,11 @@ Decisions
 * Duplicates neither count towards nor clear the resync run.
 * The timeout is checked only when the window would drop the frame, and is
   measured from the last accepted frame.
+* The stale bit stands for a silence of 2^16 slices, not for an expired
+  timeout, so a change of ``timeout`` takes effect at once for every
+  stream.
+* The scrub only reads the RAM and keeps its result in flops. A scrub that
+  wrote the RAM would need the same wait and forward as a frame.
 * A re-base (resync or timeout) does not report the gap it leaves.
 * The numbers behind a base can still be accepted once, and they never count
   as lost.
@@ -281,10 +372,12 @@ Verification
 ^^^^^^^^^^^^
 
 The testbench ``dv/unit/seq/tb_seq.sv`` keeps its own model of the rule above,
-with the accepted numbers as a set. It checks every hold, egate and free
-transfer in order with all fields, and every drop, gap and resync pulse in
-order. Time moves only while the pipeline is empty, except in the directed
-case for the acceptance time.
+with the accepted numbers as a set and schedule time as a 64-bit count of
+slices that never wraps. It checks every hold, egate and free transfer in
+order with all fields, and every drop, gap and resync pulse in order. Time
+moves only while the pipeline is empty, except in the cases that place a
+time change at a given cycle of a frame and in the climb of ``seq_age``,
+where only streams whose decisions do not depend on time have traffic.
 
 ============== =========================================================================
 Test           Content
@@ -297,9 +390,18 @@ seq_review     0 to 40, restart to 0, one frame a millisecond, timeouts 8 and 40
 seq_directed   The model's findings, the acceptance time, one stream at every distance
                through the pipeline, interleaved streams, gap counts at the window edges,
                a first frame near the wrap, and throughput
+seq_age        Restarts after jumps of 2^16 - 1 and 2^16 slices, just short of and just
+               past one and two alias periods (2^32 slices) and across the 2^64 ns wrap,
+               a jump at every distance behind a frame in the pipeline and in the
+               cycle of a forward, a climb through the alias period in steps under
+               2^16 slices with bursts of other streams that make the scrub refuse
+               commits, the scrub read at 16 offsets before a write-back of the same
+               stream, and loads backward and forward by an alias period through
+               ``abt_tbase``
 ============== =========================================================================
 
 The assertions of ``dv/checkers/abt_seq_checker.sv`` cover the handshakes,
 the start-up, the one RAM access a cycle, resumption on forwarded state, a
-wait of at most two cycles, room in the queues at every push and one outcome
-per frame.
+wait of at most two cycles, room in the queues at every push, one outcome
+per frame, at most 16 cycles without a scrub read, and that only the
+write-back of a frame accepted before any later jump clears a stale bit.
