@@ -842,7 +842,9 @@ reasons that path never reports are unmapped.
    * - 0x484
      - SEQ_RESYNC
      - 
-     - Stream resynchronizations
+     - Frames that became their stream's new base, either as the last of
+       SEQ_RESYNC_RUN out-of-window frames in a row or after SEQ_TIMEOUT.
+       The first frame of a stream is not counted.
    * - 0x488
      - LATE_RELEASE
      - 
