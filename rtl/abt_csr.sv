@@ -5,7 +5,11 @@
 // the response flops; the register groups live in their own modules.
 module abt_csr
   import abt_pkg::*;
-(
+#(
+    parameter int unsigned NumCells   = Cells,
+    parameter int unsigned NumSlots   = Slots,
+    parameter int unsigned NumStreams = Streams
+) (
     input logic clk,
     input logic rst_n,
 
@@ -237,7 +241,10 @@ module abt_csr
       .tbase_sched_offset(tbase_sched_offset)
   );
 
-  abt_csr_config u_config (
+  abt_csr_config #(
+      .NumCells(NumCells),
+      .NumSlots(NumSlots)
+  ) u_config (
       .clk              (clk),
       .rst_n            (rst_n),
       .bus_valid        (bus_valid),
@@ -274,7 +281,8 @@ module abt_csr
   );
 
   abt_csr_table #(
-      .Base(AddrE2rTable)
+      .Base      (AddrE2rTable),
+      .NumStreams(NumStreams)
   ) u_e2r_table (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -292,7 +300,8 @@ module abt_csr
   );
 
   abt_csr_table #(
-      .Base(AddrR2eTable)
+      .Base      (AddrR2eTable),
+      .NumStreams(NumStreams)
   ) u_r2e_table (
       .clk             (clk),
       .rst_n           (rst_n),

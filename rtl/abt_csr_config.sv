@@ -2,7 +2,10 @@
 // a value the units cannot honour is refused and changes nothing.
 module abt_csr_config
   import abt_pkg::*;
-(
+#(
+    parameter int unsigned NumCells = Cells,
+    parameter int unsigned NumSlots = Slots
+) (
     input logic clk,
     input logic rst_n,
 
@@ -32,10 +35,11 @@ module abt_csr_config
   localparam int unsigned SharedShift = 16;
 
   // Limits
-  localparam logic [32:0] HoldRangeMax = 33'(Slots * SlotNs - 2 * SlotNs);
+  localparam logic [32:0] HoldRangeMax = 33'(NumSlots * SlotNs - 2 * SlotNs);
   localparam logic [SlotLimitW-1:0] SlotLimitMax = SlotLimitW'(SorterEntries / 2);
   localparam logic [15:0] ForwardLimitMax = 16'd16384;
-  localparam logic [SumW-1:0] ReserveSumMax = SumW'(Cells - InFlightReserve);
+  localparam int unsigned ReservableCells = NumCells - InFlightReserve;
+  localparam logic [SumW-1:0] ReserveSumMax = SumW'(ReservableCells);
 
   // Reset values
   localparam logic [31:0] BridgeDelayReset = 32'd300_000;
@@ -45,8 +49,13 @@ module abt_csr_config
   localparam logic [7:0] ResyncRunReset = 8'd8;
   localparam logic [15:0] TimeoutReset = 16'd16;
   localparam logic [QuotaW-1:0] SharedLimitReset = QuotaW'(2047);
-  localparam logic [QuotaW-1:0] E2rScheduledReserve = QuotaW'(1404);
-  localparam logic [QuotaW-1:0] R2eScheduledReserve = QuotaW'(1570);
+  // A build too small for the scheduled reservation resets it to half of
+  // what can be reserved, so best effort keeps a shared pool
+  localparam int unsigned ReserveFallback = ReservableCells / 2;
+  localparam logic [QuotaW-1:0] E2rScheduledReserve =
+      QuotaW'((ReservableCells < 1404) ? ReserveFallback : 1404);
+  localparam logic [QuotaW-1:0] R2eScheduledReserve =
+      QuotaW'((ReservableCells < 1570) ? ReserveFallback : 1570);
   localparam int unsigned ScheduledClass = Classes - 1;
 
   localparam logic [11:0] AddrBridgeDelay = 12'h200;

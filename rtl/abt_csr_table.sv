@@ -1,10 +1,11 @@
-// Indirect access to one 256-entry stream table of abt_parse. Software
-// stages an entry and writes it with a one-cycle strobe, and reads back the
-// entry at the same index through a snapshot taken by the low-word read.
+// Indirect access to one stream table of abt_parse. Software stages an
+// entry and writes it with a one-cycle strobe, and reads back the entry at
+// the same index through a snapshot taken by the low-word read.
 module abt_csr_table
   import abt_pkg::*;
 #(
-    parameter logic [11:0] Base = 12'h380
+    parameter logic        [11:0] Base       = 12'h380,
+    parameter int unsigned        NumStreams = Streams
 ) (
     input logic clk,
     input logic rst_n,
@@ -66,9 +67,13 @@ module abt_csr_table
   logic read_en;
 
   assign write_en = bus_valid & bus_write & ~bus_refuse;
-  assign read_en = bus_valid & ~bus_write;
+  assign read_en  = bus_valid & ~bus_write;
+  // A build with fewer streams refuses an index past its table
+  logic index_in_range;
+
+  assign index_in_range = ({1'b0, bus_wdata[StreamIndexW-1:0]} < (StreamIndexW + 1)'(NumStreams));
   assign bus_refuse = (bus_addr == AddrReadDaLo) | (bus_addr == AddrReadDaHi) |
-                      (bus_addr == AddrReadAttr);
+                      (bus_addr == AddrReadAttr) | ((bus_addr == AddrCtrl) & ~index_in_range);
 
   // Index and write strobe
   logic [StreamIndexW-1:0] index_q;

@@ -8,8 +8,9 @@
 module abt_parse
   import abt_pkg::*;
 #(
-    parameter bit          Radio = 1'b0,
-    parameter int unsigned UserW = TimeW + 1
+    parameter bit          Radio      = 1'b0,
+    parameter int unsigned UserW      = TimeW + 1,
+    parameter int unsigned NumStreams = Streams
 ) (
     input logic clk,
     input logic rst_n,
@@ -320,7 +321,9 @@ module abt_parse
         .trailer_crc_ok_q2 (trailer_crc_ok)
     );
 
-    abt_parse_attr u_attr (
+    abt_parse_attr #(
+        .NumStreams(NumStreams)
+    ) u_attr (
         .clk               (clk),
         .rst_n             (rst_n),
         .table_write       (table_write),
@@ -350,7 +353,9 @@ module abt_parse
     assign release_valid = front_beat;
     assign release_beat  = in_beat_q1;
 
-    abt_parse_cam u_cam (
+    abt_parse_cam #(
+        .NumStreams(NumStreams)
+    ) u_cam (
         .clk             (clk),
         .rst_n           (rst_n),
         .table_write     (table_write),

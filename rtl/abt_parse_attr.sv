@@ -1,9 +1,11 @@
 // Stream attribute table of the radio ingress parser: valid, hold and class of
-// each of the 256 streams, in flops, with a registered lookup port and a
-// registered read-back port.
+// each stream, in flops, with a registered lookup port and a registered
+// read-back port. An index past NumStreams reads as an invalid entry.
 module abt_parse_attr
   import abt_pkg::*;
-(
+#(
+    parameter int unsigned NumStreams = Streams
+) (
     input logic clk,
     input logic rst_n,
 
@@ -27,15 +29,28 @@ module abt_parse_attr
     logic [ClassW-1:0] tclass;
   } attr_t;
 
+  localparam int unsigned EntryW = $clog2(NumStreams);
+
+  // Index range
+  logic              table_in_range;
+  logic              lookup_in_range;
+  logic [EntryW-1:0] table_entry_index;
+  logic [EntryW-1:0] lookup_entry_index;
+
+  assign table_in_range = ({1'b0, table_index} < (StreamIndexW + 1)'(NumStreams));
+  assign lookup_in_range = ({1'b0, lookup_index} < (StreamIndexW + 1)'(NumStreams));
+  assign table_entry_index = table_index[EntryW-1:0];
+  assign lookup_entry_index = lookup_index[EntryW-1:0];
+
   // Table storage
   // Packed arrays with one write enable per entry, so that synthesis keeps
   // the table in flops and never infers a memory.
-  logic  [Streams-1:0] entry_valid_q;
-  attr_t [Streams-1:0] entry_attr_q;
-  logic  [Streams-1:0] entry_write;
+  logic  [NumStreams-1:0] entry_valid_q;
+  attr_t [NumStreams-1:0] entry_attr_q;
+  logic  [NumStreams-1:0] entry_write;
 
   always_comb begin
-    for (int i = 0; i < Streams; i++) begin
+    for (int i = 0; i < NumStreams; i++) begin
       entry_write[i] = table_write && (table_index == StreamIndexW'(i));
     end
   end
@@ -44,7 +59,7 @@ module abt_parse_attr
     if (!rst_n) begin
       entry_valid_q <= '0;
     end else begin
-      for (int i = 0; i < Streams; i++) begin
+      for (int i = 0; i < NumStreams; i++) begin
         if (entry_write[i]) begin
           entry_valid_q[i] <= table_entry.valid;
         end
@@ -53,7 +68,7 @@ module abt_parse_attr
   end
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < Streams; i++) begin
+    for (int i = 0; i < NumStreams; i++) begin
       if (entry_write[i]) begin
         entry_attr_q[i] <= '{hold: table_entry.hold, tclass: table_entry.tclass};
       end
@@ -65,9 +80,9 @@ module abt_parse_attr
 
   always_ff @(posedge clk) begin
     read_entry_q <= '{
-        valid: entry_valid_q[table_index],
-        hold: entry_attr_q[table_index].hold,
-        tclass: entry_attr_q[table_index].tclass,
+        valid: table_in_range && entry_valid_q[table_entry_index],
+        hold: table_in_range && entry_attr_q[table_entry_index].hold,
+        tclass: table_in_range ? entry_attr_q[table_entry_index].tclass : '0,
         vlan: 1'b0,
         vid: '0,
         da: '0
@@ -84,13 +99,13 @@ module abt_parse_attr
     if (!rst_n) begin
       result_entry_valid_q <= 1'b0;
     end else if (lookup_valid) begin
-      result_entry_valid_q <= entry_valid_q[lookup_index];
+      result_entry_valid_q <= lookup_in_range && entry_valid_q[lookup_entry_index];
     end
   end
 
   always_ff @(posedge clk) begin
     if (lookup_valid) begin
-      result_attr_q <= entry_attr_q[lookup_index];
+      result_attr_q <= entry_attr_q[lookup_entry_index];
     end
   end
 

@@ -1,11 +1,13 @@
-// Stream table of the Ethernet ingress parser, a 256-entry CAM in flops keyed
-// by DA, tag flag and VID. The key is registered, compared against every
+// Stream table of the Ethernet ingress parser, a CAM of NumStreams entries
+// (256 at full size) in flops keyed by DA, tag flag and VID. The key is registered, compared against every
 // entry in one cycle with the lowest match found inside each group of 16, and
 // the lowest matching group is chosen in the next cycle. All table contents
 // used by a lookup are read in its compare cycle.
 module abt_parse_cam
   import abt_pkg::*;
-(
+#(
+    parameter int unsigned NumStreams = Streams
+) (
     input logic clk,
     input logic rst_n,
 
@@ -29,9 +31,9 @@ module abt_parse_cam
 );
 
   localparam int unsigned GroupSize = 16;
-  localparam int unsigned Groups = Streams / GroupSize;
+  localparam int unsigned Groups = NumStreams / GroupSize;
   localparam int unsigned LocalW = $clog2(GroupSize);
-  localparam int unsigned GroupW = $clog2(Groups);
+  localparam int unsigned EntryW = $clog2(NumStreams);
 
   typedef struct packed {
     logic [47:0] da;
@@ -48,13 +50,13 @@ module abt_parse_cam
   // Table storage
   // Packed arrays with one write enable per entry, so that synthesis keeps
   // the table in flops and never infers a memory.
-  logic [Streams-1:0]             entry_valid_q;
-  logic [Streams-1:0][ClassW-1:0] entry_tclass_q;
-  key_t [Streams-1:0]             entry_key_q;
-  logic [Streams-1:0]             entry_write;
+  logic [NumStreams-1:0]             entry_valid_q;
+  logic [NumStreams-1:0][ClassW-1:0] entry_tclass_q;
+  key_t [NumStreams-1:0]             entry_key_q;
+  logic [NumStreams-1:0]             entry_write;
 
   always_comb begin
-    for (int i = 0; i < Streams; i++) begin
+    for (int i = 0; i < NumStreams; i++) begin
       entry_write[i] = table_write && (table_index == StreamIndexW'(i));
     end
   end
@@ -63,7 +65,7 @@ module abt_parse_cam
     if (!rst_n) begin
       entry_valid_q <= '0;
     end else begin
-      for (int i = 0; i < Streams; i++) begin
+      for (int i = 0; i < NumStreams; i++) begin
         if (entry_write[i]) begin
           entry_valid_q[i] <= table_entry.valid;
         end
@@ -72,7 +74,7 @@ module abt_parse_cam
   end
 
   always_ff @(posedge clk) begin
-    for (int i = 0; i < Streams; i++) begin
+    for (int i = 0; i < NumStreams; i++) begin
       if (entry_write[i]) begin
         entry_tclass_q[i] <= table_entry.tclass;
         entry_key_q[i] <= '{da: table_entry.da, vlan: table_entry.vlan, vid: table_entry.vid};
@@ -80,18 +82,26 @@ module abt_parse_cam
     end
   end
 
-  // Read back
-  abt_stream_entry_t read_entry_q;
+  // Read back, an index past NumStreams reads as zero
+  logic                           table_in_range;
+  logic              [EntryW-1:0] table_entry_index;
+  abt_stream_entry_t              read_entry_q;
+
+  assign table_in_range = ({1'b0, table_index} < (StreamIndexW + 1)'(NumStreams));
+  assign table_entry_index = table_index[EntryW-1:0];
 
   always_ff @(posedge clk) begin
-    read_entry_q <= '{
-        valid: entry_valid_q[table_index],
-        hold: 1'b0,
-        tclass: entry_tclass_q[table_index],
-        vlan: entry_key_q[table_index].vlan,
-        vid: entry_key_q[table_index].vid,
-        da: entry_key_q[table_index].da
-    };
+    read_entry_q <= '0;
+    if (table_in_range) begin
+      read_entry_q <= '{
+          valid: entry_valid_q[table_entry_index],
+          hold: 1'b0,
+          tclass: entry_tclass_q[table_entry_index],
+          vlan: entry_key_q[table_entry_index].vlan,
+          vid: entry_key_q[table_entry_index].vid,
+          da: entry_key_q[table_entry_index].da
+      };
+    end
   end
 
   assign table_read_entry = read_entry_q;
@@ -115,11 +125,11 @@ module abt_parse_cam
   end
 
   // Compare, lowest match per group
-  logic          [Streams-1:0] entry_match;
-  group_result_t               group_next  [Groups];
+  logic          [NumStreams-1:0] entry_match;
+  group_result_t                  group_next  [Groups];
 
   always_comb begin
-    for (int i = 0; i < Streams; i++) begin
+    for (int i = 0; i < NumStreams; i++) begin
       entry_match[i] = entry_valid_q[i]
           && (entry_key_q[i].da == lookup_key_q1.da)
           && (entry_key_q[i].vlan == lookup_key_q1.vlan)
@@ -169,7 +179,7 @@ module abt_parse_cam
     for (int g = Groups - 1; g >= 0; g--) begin
       if (group_result_q2[g].hit) begin
         final_hit = 1'b1;
-        final_index = {GroupW'(g), group_result_q2[g].index};
+        final_index = StreamIndexW'(g * GroupSize) | StreamIndexW'(group_result_q2[g].index);
         final_tclass = group_result_q2[g].tclass;
       end
     end

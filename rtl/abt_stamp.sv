@@ -7,7 +7,8 @@
 module abt_stamp
   import abt_pkg::*;
 #(
-    parameter int unsigned NumCells = Cells
+    parameter int unsigned NumCells   = Cells,
+    parameter int unsigned NumStreams = Streams
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -105,10 +106,12 @@ module abt_stamp
     abt_time_t          ingress;
   } prep_t;
 
+  localparam int unsigned CounterW = $clog2(NumStreams);
+
   // Sequence counter clear
-  logic                    clear_active_q;
-  logic [StreamIndexW-1:0] clear_index_q;
-  logic                    init_done_q;
+  logic                clear_active_q;
+  logic [CounterW-1:0] clear_index_q;
+  logic                init_done_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -117,7 +120,7 @@ module abt_stamp
       init_done_q    <= 1'b0;
     end else if (clear_active_q) begin
       clear_index_q <= clear_index_q + 1'b1;
-      if (clear_index_q == StreamIndexW'(Streams - 1)) begin
+      if (clear_index_q == CounterW'(NumStreams - 1)) begin
         clear_active_q <= 1'b0;
         init_done_q    <= 1'b1;
       end
@@ -293,23 +296,23 @@ module abt_stamp
 
   // Trailer preparation: capture, sequence read, sequence write and message,
   // then CRC and lane shift
-  logic                     prep_a_valid_q;
-  prep_t                    prep_a_q;
-  logic                     prep_b_valid_q;
-  prep_t                    prep_b_q;
-  logic                     prep_c_valid_q;
-  logic  [    MessageW-1:0] prep_c_message_q;
-  logic  [             2:0] prep_c_shift_q;
-  logic                     rdesc_fire;
-  logic                     prep_a_counted;
-  logic                     prep_b_counted;
-  logic  [        SeqW-1:0] seq_value;
+  logic                 prep_a_valid_q;
+  prep_t                prep_a_q;
+  logic                 prep_b_valid_q;
+  prep_t                prep_b_q;
+  logic                 prep_c_valid_q;
+  logic  [MessageW-1:0] prep_c_message_q;
+  logic  [         2:0] prep_c_shift_q;
+  logic                 rdesc_fire;
+  logic                 prep_a_counted;
+  logic                 prep_b_counted;
+  logic  [    SeqW-1:0] seq_value;
 
-  logic                     seq_en;
-  logic                     seq_we;
-  logic  [StreamIndexW-1:0] seq_addr;
-  logic  [        SeqW-1:0] seq_wdata;
-  logic  [        SeqW-1:0] seq_rdata;
+  logic                 seq_en;
+  logic                 seq_we;
+  logic  [CounterW-1:0] seq_addr;
+  logic  [    SeqW-1:0] seq_wdata;
+  logic  [    SeqW-1:0] seq_rdata;
 
   assign bufm_stamp_rdesc_ready = init_done_q && !prep_a_valid_q && !prep_b_valid_q;
   assign rdesc_fire             = bufm_stamp_rdesc_valid && bufm_stamp_rdesc_ready;
@@ -320,7 +323,7 @@ module abt_stamp
   always_comb begin
     seq_en    = 1'b0;
     seq_we    = 1'b0;
-    seq_addr  = prep_a_q.stream[StreamIndexW-1:0];
+    seq_addr  = prep_a_q.stream[CounterW-1:0];
     seq_wdata = seq_rdata + 1'b1;
     if (clear_active_q) begin
       seq_en    = 1'b1;
@@ -332,12 +335,12 @@ module abt_stamp
     end else if (prep_b_valid_q && prep_b_counted) begin
       seq_en   = 1'b1;
       seq_we   = 1'b1;
-      seq_addr = prep_b_q.stream[StreamIndexW-1:0];
+      seq_addr = prep_b_q.stream[CounterW-1:0];
     end
   end
 
   abt_ram_sp #(
-      .Depth(Streams),
+      .Depth(NumStreams),
       .Width(SeqW)
   ) u_seq_ram (
       .clk  (clk),
@@ -567,6 +570,6 @@ module abt_stamp
                            bufm_stamp_commit_desc.seq, bufm_stamp_commit_desc.flags,
                            bufm_stamp_commit_desc.ingress, bufm_stamp_rdesc.head,
                            bufm_stamp_rdesc.tail, bufm_stamp_rdesc.tclass, bufm_stamp_rdesc.seq,
-                           bufm_stamp_rdesc.flags, prep_a_q.stream[StreamW-1:StreamIndexW]};
+                           bufm_stamp_rdesc.flags, prep_a_q.stream[StreamW-1:CounterW]};
 
 endmodule

@@ -5,7 +5,11 @@
 // paths and abt_tbase keeps the time.
 module abt_top
   import abt_pkg::*;
-(
+#(
+    parameter int unsigned NumCells   = Cells,
+    parameter int unsigned NumSlots   = Slots,
+    parameter int unsigned NumStreams = Streams
+) (
     input logic clk,
     input logic rst_n,
 
@@ -129,8 +133,9 @@ module abt_top
   abt_drop_e e2r_parse_csr_drop_reason;
 
   abt_parse #(
-      .Radio(1'b0),
-      .UserW(TimeW + 1)
+      .Radio     (1'b0),
+      .UserW     (TimeW + 1),
+      .NumStreams(NumStreams)
   ) u_e2r_parse (
       .clk                  (clk),
       .rst_n                (rst_sync_n),
@@ -172,7 +177,7 @@ module abt_top
   logic      [      1:0] e2r_free_ready_unused;
 
   abt_bufm #(
-      .NumCells(Cells)
+      .NumCells(NumCells)
   ) u_e2r_bufm (
       .clk                (clk),
       .rst_n              (rst_sync_n),
@@ -205,7 +210,10 @@ module abt_top
 
   logic stamp_csr_sent;
 
-  abt_stamp u_stamp (
+  abt_stamp #(
+      .NumCells  (NumCells),
+      .NumStreams(NumStreams)
+  ) u_stamp (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
       .init_done              (stamp_init_done),
@@ -239,8 +247,9 @@ module abt_top
   abt_drop_e r2e_parse_csr_drop_reason;
 
   abt_parse #(
-      .Radio(1'b1),
-      .UserW(1)
+      .Radio     (1'b1),
+      .UserW     (1),
+      .NumStreams(NumStreams)
   ) u_r2e_parse (
       .clk                  (clk),
       .rst_n                (rst_sync_n),
@@ -287,7 +296,7 @@ module abt_top
   logic      [  CellW:0] r2e_bufm_csr_free_cells;
 
   abt_bufm #(
-      .NumCells(Cells)
+      .NumCells(NumCells)
   ) u_r2e_bufm (
       .clk                (clk),
       .rst_n              (rst_sync_n),
@@ -330,7 +339,7 @@ module abt_top
   logic                 seq_csr_resync;
 
   abt_seq #(
-      .NumStreams(Streams)
+      .NumStreams(NumStreams)
   ) u_seq (
       .clk                  (clk),
       .rst_n                (rst_sync_n),
@@ -365,8 +374,9 @@ module abt_top
   logic      hold_csr_late_release;
 
   abt_hold #(
-      .NumSlots        (Slots),
-      .NumSorterEntries(SorterEntries)
+      .NumSlots        (NumSlots),
+      .NumSorterEntries(SorterEntries),
+      .NumCells        (NumCells)
   ) u_hold (
       .clk                  (clk),
       .rst_n                (rst_sync_n),
@@ -394,7 +404,9 @@ module abt_top
   logic      egate_csr_drop_valid;
   abt_drop_e egate_csr_drop_reason;
 
-  abt_egate u_egate (
+  abt_egate #(
+      .NumCells(NumCells)
+  ) u_egate (
       .clk                   (clk),
       .rst_n                 (rst_sync_n),
       .init_done             (egate_init_done),
@@ -437,7 +449,11 @@ module abt_top
   );
 
   // Registers
-  abt_csr u_csr (
+  abt_csr #(
+      .NumCells  (NumCells),
+      .NumSlots  (NumSlots),
+      .NumStreams(NumStreams)
+  ) u_csr (
       .clk                      (clk),
       .rst_n                    (rst_sync_n),
       .psel                     (psel),
