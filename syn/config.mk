@@ -33,3 +33,10 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO    = 2 2
 export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.5
+
+# Layout build (make pnr)
+# The full block is far past what the flow can place and route on this
+# machine, so make pnr lays out abt_top with fewer cells and streams.
+ifeq ($(LAYOUT_SIZES),1)
+export VERILOG_TOP_PARAMS  = NumCells 512 NumSlots 2048 NumStreams 16
+endif

@@ -1,0 +1,100 @@
+#!/usr/bin/env bash
+# Layout at the reduced sizes of syn/config.mk, of abt_top or of the unit named
+# as argument, and its sign-off figures. With --check, only the reports of the
+# last run are read.
+set -euo pipefail
+cd "$(dirname "$0")/.."
+export TMPDIR=/tmp
+
+check_only=0
+if [[ ${1:-} == --check ]]; then
+  check_only=1
+  shift
+fi
+design=${1:-abt_top}
+shift || true
+
+repo=$PWD
+if [[ $design == abt_top ]]; then
+  work=$repo/build/pnr
+else
+  work=$repo/build/pnr-${design#abt_}
+fi
+start=$SECONDS
+
+[[ -n ${FLOW_HOME:-} && -f $FLOW_HOME/Makefile ]] || { echo "FLOW_HOME does not point at the flow"; exit 1; }
+[[ -f rtl/$design.sv ]] || { echo "no rtl/$design.sv"; exit 1; }
+
+flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/syn/config.mk" WORK_HOME="$work"
+      DESIGN_NAME="$design" SOURCE_DIR="$work/src" FILE_LIST="$work/src/files.f"
+      LAYOUT_SIZES=1 NUM_CORES="${NUM_CORES:-4}" "$@")
+
+if (( ! check_only )); then
+  # Source snapshot
+  rm -rf "$work"
+  mkdir -p "$work/src"
+  cp -a rtl "$work/src/"
+  grep -v '^\s*\(#\|$\)' "$work/src/rtl/abt_top.f" > "$work/src/top.f"
+  if [[ $design == abt_top ]]; then
+    cp "$work/src/top.f" "$work/src/files.f"
+  else
+    grep -E "_pkg\.sv$|^rtl/common/" "$work/src/top.f" > "$work/src/files.f"
+    grep -E "^rtl/${design}(_[a-z_]+)?\.sv$" "$work/src/top.f" >> "$work/src/files.f"
+  fi
+
+  echo "laying out $design in ${work#$repo/}"
+  if ! "${flow[@]}" > "$work/flow.log" 2>&1; then
+    tail -30 "$work/flow.log"
+    echo "the flow failed, see ${work#$repo/}/flow.log"
+    exit 1
+  fi
+  echo "flow took $(( (SECONDS - start) / 60 )) min"
+fi
+
+reports=$work/reports/asap7/$design/base
+logs=$work/logs/asap7/$design/base
+
+# Flow reports
+finish=$reports/6_finish.rpt
+[[ -f $finish ]] || { echo "no final report $finish"; exit 1; }
+for section in "report_tns" "report_wns" "report_worst_slack" "setup_violation_count" \
+               "hold_violation_count" "max_slew_violation_count" "max_cap_violation_count"; do
+  grep -q "^finish $section\$" "$finish" || { echo "final report lacks $section"; exit 1; }
+done
+drc=$reports/5_route_drc.rpt
+[[ -f $drc ]] || { echo "no router DRC report $drc"; exit 1; }
+route_log=$logs/5_2_route.log
+[[ -f $route_log ]] || { echo "no router log $route_log"; exit 1; }
+drc_count=$(grep -c "^violation type" "$drc" || true)
+router_count=$(sed -n 's/.*Number of violations = \([0-9]*\).*/\1/p' "$route_log" | tail -1)
+[[ -n $router_count ]] || { echo "router log has no violation count"; exit 1; }
+
+# Corner timing, routed nets and size
+figures=$work/figures.rpt
+if ! "${flow[@]}" RUN_SCRIPT="$repo/syn/pnr_report.tcl" RUN_LOG_NAME_STEM=7_figures run > "$figures" 2>&1; then
+  tail -20 "$figures"
+  echo "the figures script failed, see ${figures#$repo/}"
+  exit 1
+fi
+for key in "timing WC setup" "timing WC hold" "timing BC setup" "timing BC hold" \
+           "nets" "cells" "area"; do
+  grep -qE "^$key " "$figures" || { echo "figures lack '$key', see ${figures#$repo/}"; exit 1; }
+done
+
+# Summary
+grep -E "^(timing|nets|cells|area) " "$figures"
+echo "router DRC violations $router_count, DRC report entries $drc_count"
+fail=0
+awk '$1 == "timing" && ($5 < 0 || $7 < 0) {bad = 1} END {exit bad}' "$figures" ||
+  { echo "negative slack at a corner"; fail=1; }
+awk '$1 == "nets" && $4 != 0 {bad = 1} END {exit bad}' "$figures" ||
+  { echo "unrouted nets"; fail=1; }
+if (( router_count != 0 || drc_count != 0 )); then
+  echo "router DRC violations left"
+  fail=1
+fi
+if (( fail )); then
+  echo "$design layout misses sign-off"
+  exit 1
+fi
+echo "$design layout meets sign-off at both corners"
