@@ -7,7 +7,7 @@ TOP_F     := rtl/abt_top.f
 SIM_F     := rtl/abt_top_sim.f
 BUILD     := build
 
-.PHONY: all ci lint test test-long elab formal model synth mutants clean
+.PHONY: all ci lint test test-long elab formal model synth pnr gates mutants clean
 
 all: ci
 
@@ -38,6 +38,13 @@ model:
 
 synth:
 	bash syn/run_synth.sh
+
+# Layout at reduced sizes and the gate-level run, outside CI
+pnr:
+	bash syn/run_pnr.sh
+
+gates:
+	bash dv/gate/run.sh
 
 mutants:
 	python3 dv/mutants/run_mutants.py

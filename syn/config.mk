@@ -39,4 +39,6 @@ export PLACE_DENSITY       = 0.5
 # machine, so make pnr lays out abt_top with fewer cells and streams.
 ifeq ($(LAYOUT_SIZES),1)
 export VERILOG_TOP_PARAMS  = NumCells 512 NumSlots 2048 NumStreams 16
+# The 2048x39 macro is 167 um tall, more than the core of a unit at 40%
+export CORE_UTILIZATION    = 12
 endif
