@@ -25,15 +25,16 @@ start=$SECONDS
 [[ -n ${FLOW_HOME:-} && -f $FLOW_HOME/Makefile ]] || { echo "FLOW_HOME does not point at the flow"; exit 1; }
 [[ -f rtl/$design.sv ]] || { echo "no rtl/$design.sv"; exit 1; }
 
-flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/syn/config.mk" WORK_HOME="$work"
+flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$work/src/syn/config.mk" WORK_HOME="$work"
       DESIGN_NAME="$design" SOURCE_DIR="$work/src" FILE_LIST="$work/src/files.f"
       LAYOUT_SIZES=1 NUM_CORES="${NUM_CORES:-4}" "$@")
 
 if (( ! check_only )); then
   # Source snapshot
+  # The flow reads the config again at every step, so it is copied with the RTL.
   rm -rf "$work"
   mkdir -p "$work/src"
-  cp -a rtl "$work/src/"
+  cp -a rtl syn "$work/src/"
   grep -v '^\s*\(#\|$\)' "$work/src/rtl/abt_top.f" > "$work/src/top.f"
   if [[ $design == abt_top ]]; then
     cp "$work/src/top.f" "$work/src/files.f"
@@ -71,7 +72,7 @@ router_count=$(sed -n 's/.*Number of violations = \([0-9]*\).*/\1/p' "$route_log
 
 # Corner timing, routed nets and size
 figures=$work/figures.rpt
-if ! "${flow[@]}" RUN_SCRIPT="$repo/syn/pnr_report.tcl" RUN_LOG_NAME_STEM=7_figures run > "$figures" 2>&1; then
+if ! "${flow[@]}" RUN_SCRIPT="$work/src/syn/pnr_report.tcl" RUN_LOG_NAME_STEM=7_figures run > "$figures" 2>&1; then
   tail -20 "$figures"
   echo "the figures script failed, see ${figures#$repo/}"
   exit 1
