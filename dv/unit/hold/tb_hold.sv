@@ -10,6 +10,7 @@ module tb_hold;
   localparam int unsigned WaitBound = 48;  // cycles from due (or admission) to egate
   localparam int unsigned StallBound = 40;  // cycles of seq_hold_ready low in a row
   localparam int unsigned GiantDrainBound = 2000;  // cycles from a giant step to the last frame
+  localparam int unsigned RecordSettle = 16;  // cycles for the unit to follow a record change
   localparam int unsigned Watchdog = 2_000_000;
   localparam logic [79:0] Increment = {64'd2, 16'd50972};  // 2.7778 ns a cycle
 
@@ -115,6 +116,7 @@ module tb_hold;
   int unsigned        seed;
   int                 stall_run;
   int                 max_stall;
+  int                 record_version;
 
   function automatic logic [79:0] ns80(longint unsigned ns);
     return {ns[63:0], 16'd0};
@@ -149,11 +151,18 @@ module tb_hold;
     end
     max_new      = 1'b0;
     model_offset = new_offset;
+    record_version++;
   endfunction
 
   function automatic void model_retire(logic [79:0] now);
-    if (floor_valid && earlier(floor_record.retire_time, now)) floor_valid = 1'b0;
-    if (records.size() != 0 && earlier(records[0].retire_time, now)) void'(records.pop_front());
+    if (floor_valid && earlier(floor_record.retire_time, now)) begin
+      floor_valid = 1'b0;
+      record_version++;
+    end
+    if (records.size() != 0 && earlier(records[0].retire_time, now)) begin
+      void'(records.pop_front());
+      record_version++;
+    end
   endfunction
 
   // Fate of a frame accepted at schedule time now
@@ -359,6 +368,74 @@ module tb_hold;
     end
   end
 
+  // Offset records of the unit against the model. Retiring a record or the
+  // floor changes no frame's fate at the ports, because every frame it covers
+  // is late by then, so the test reads the record state inside the unit.
+  bit     check_records;
+  int     record_seen_version;
+  longint record_change_cycle;
+  bit     record_reported;
+
+  always @(posedge clk) begin
+    int model_state;
+    int unit_state;
+    if (check_records && rst_n && init_done) begin
+      model_state = (floor_valid ? 4 : 0) + records.size();
+      unit_state = (dut.u_admit.floor_q.valid ? 4 : 0) + int'(dut.u_admit.record_q[0].valid) +
+          int'(dut.u_admit.record_q[1].valid);
+      if (record_version != record_seen_version) begin
+        record_seen_version = record_version;
+        record_change_cycle = cycle;
+        record_reported     = 1'b0;
+      end else if (cycle - record_change_cycle > RecordSettle && !record_reported) begin
+        if (unit_state != model_state) begin
+          $display(
+              "ERROR: records at cycle %0d expected floor %0d and %0d live seen floor %0d and %0d",
+              cycle, model_state / 4, model_state % 4, unit_state / 4, unit_state % 4);
+          record_reported = 1'b1;
+          errors++;
+        end else if (record_difference() != "") begin
+          $display("ERROR: records at cycle %0d expected %s", cycle, record_difference());
+          record_reported = 1'b1;
+          errors++;
+        end
+      end
+    end
+  end
+
+  // First record field that differs from the model, or an empty string
+  function automatic string record_difference();
+    if (floor_valid && dut.u_admit.floor_q.boundary != floor_record.boundary)
+      return $sformatf(
+          "floor boundary %h seen %h", floor_record.boundary, dut.u_admit.floor_q.boundary
+      );
+    if (floor_valid && dut.u_admit.floor_q.retire_time != floor_record.retire_time)
+      return $sformatf(
+          "floor retire time %h seen %h", floor_record.retire_time, dut.u_admit.floor_q.retire_time
+      );
+    foreach (records[i]) begin
+      if (dut.u_admit.record_q[i].boundary != records[i].boundary)
+        return $sformatf(
+            "record %0d boundary %h seen %h",
+            i,
+            records[i].boundary,
+            dut.u_admit.record_q[i].boundary
+        );
+      if (dut.u_admit.record_q[i].offset != records[i].offset)
+        return $sformatf(
+            "record %0d offset %h seen %h", i, records[i].offset, dut.u_admit.record_q[i].offset
+        );
+      if (dut.u_admit.record_q[i].retire_time != records[i].retire_time)
+        return $sformatf(
+            "record %0d retire time %h seen %h",
+            i,
+            records[i].retire_time,
+            dut.u_admit.record_q[i].retire_time
+        );
+    end
+    return "";
+  endfunction
+
   // Drops
   always @(posedge clk) begin
     if (rst_n && drop_valid) begin
@@ -403,6 +480,7 @@ module tb_hold;
   abt_desc_t send_queue     [$];
   int        sent_count;
   int        accepted_count;
+  int        last_head;
 
   always @(posedge clk) begin
     if (rst_n && in_valid && in_ready && init_done) begin
@@ -416,10 +494,8 @@ module tb_hold;
     if (send_queue.size() != 0) in_desc <= send_queue[0];
   end
 
-  // Send one frame whose release time is local time + delta_ns (signed)
-  task automatic send(longint delta_ns, int head = -1);
-    abt_desc_t desc;
-    logic [79:0] release_time;
+  // A free head cell and random descriptor fields
+  task automatic pick_frame(inout int head, output abt_desc_t desc);
     if (head < 0) begin
       // Wait for a head to come back rather than spin, so the watchdog runs
       int tries;
@@ -439,11 +515,30 @@ module tb_hold;
     desc.stream = StreamW'($urandom_range(255));
     desc.seq = SeqW'($urandom);
     desc.flags = 3'b001 | abt_flags_t'($urandom_range(3) << 1);
-    release_time = local_now() + 80'(signed'(delta_ns) <<< 16) + 80'($urandom_range(65535));
+  endtask
+
+  task automatic offer(abt_desc_t desc, logic [79:0] release_time);
     desc.ingress = release_time - ns80(cfg.bridge_delay);
+    last_head = int'(desc.head);
     send_queue.push_back(desc);
     sent_count++;
     wait (accepted_count == sent_count);
+  endtask
+
+  // Send one frame whose release time is local time + delta_ns (signed)
+  task automatic send(longint delta_ns, int head = -1);
+    abt_desc_t desc;
+    pick_frame(head, desc);
+    offer(desc, local_now() + 80'(signed'(delta_ns) <<< 16) + 80'($urandom_range(65535)));
+  endtask
+
+  // Send one frame with the given release time R
+  task automatic send_release(logic [79:0] release_time);
+    abt_desc_t desc;
+    int head;
+    head = -1;
+    pick_frame(head, desc);
+    offer(desc, release_time);
   endtask
 
   // A delta that keeps clear of the too-early and late thresholds
@@ -520,6 +615,7 @@ module tb_hold;
 
   // Backward steps with frames held, on both sides of the boundary
   task automatic test_backward_step();
+    check_records = 1'b1;
     for (int round = 0; round < 3; round++) begin
       for (int i = 0; i < 60; i++) begin
         send(longint'($urandom_range(120000, 1000)));
@@ -541,6 +637,7 @@ module tb_hold;
     logic [79:0] boundary;
     cfg.late_tolerance = 10000;
     cfg.max_hold = 250000;
+    check_records = 1'b1;
     // Largest admitted R about 200 us ahead of local time
     send(200000);
     idle(20);
@@ -584,6 +681,78 @@ module tb_hold;
       send(longint'($urandom_range(150000, 0)) - 50000);
       idle(3);
     end
+  endtask
+
+  // A frame just accepted must have the given fate, and S - R = offset when held
+  function automatic void expect_fate(int head, fate_e fate, logic [79:0] offset, string what);
+    if (!frames.exists(head) || frames[head].fate != fate) begin
+      $display("ERROR: %s expected fate %s seen %s", what, fate.name(), frames.exists(head
+               ) ? frames[head].fate.name() : "none");
+      errors++;
+    end else if (fate == FateHeld && frames[head].sched - frames[head].release_time != offset) begin
+      $display("ERROR: %s expected S - R = %0d ns seen %0d ns", what, 64'(offset >> 16),
+               64'((frames[head].sched - frames[head].release_time) >> 16));
+      errors++;
+    end
+  endfunction
+
+  // Three backward steps of 20 us while two records are live. The oldest
+  // record becomes the floor, which retires before the record above it,
+  // then the two records retire in turn.
+  task automatic test_floor_record();
+    logic [79:0] boundary  [3];
+    logic [79:0] step_size;
+    logic [79:0] tolerance;
+    logic [79:0] target;
+    step_size          = ns80(20000);
+    cfg.late_tolerance = 10000;
+    cfg.max_hold       = 250000;
+    tolerance          = ns80(cfg.late_tolerance);
+    check_records      = 1'b1;
+
+    for (int k = 0; k < 3; k++) begin
+      // Raise the largest R to 10 us above the last boundary
+      target = (k == 0) ? local_now() + ns80(80000) : boundary[k-1] + ns80(10000);
+      for (int i = 7; i >= 0; i--) begin
+        send_release(target - ns80(1000 * i));
+        expect_fate(last_head, FateHeld, step_size * k, $sformatf("frame before step %0d", k + 1));
+        idle(3);
+      end
+      boundary[k] = target;
+      backward_step(20000);
+
+      // Under each boundary the offset before that step, above them the new one
+      for (int j = 0; j <= k; j++) begin
+        send_release(boundary[j] - ns80(2000));
+        if (k == 2 && j == 0) begin
+          expect_fate(last_head, FateLate, '0, "frame under the floor");
+        end else begin
+          expect_fate(last_head, FateHeld, step_size * j, $sformatf(
+                      "frame under boundary %0d after step %0d", j + 1, k + 1));
+        end
+        idle(3);
+      end
+      send_release(boundary[k] + ns80(2000));
+      expect_fate(last_head, FateHeld, step_size * (k + 1), $sformatf(
+                  "frame above every boundary after step %0d", k + 1));
+      idle(3);
+    end
+
+    if (!floor_valid || floor_record.boundary != boundary[0] ||
+        floor_record.retire_time != boundary[0] + step_size + tolerance) begin
+      $display("ERROR: floor expected boundary %h retiring at %h seen valid %0d, %h, %h",
+               boundary[0], boundary[0] + step_size + tolerance, floor_valid,
+               floor_record.boundary, floor_record.retire_time);
+      errors++;
+    end
+
+    // The floor retires 30 us before the record above it, then the records go
+    while (floor_valid || records.size() != 0) begin
+      send(longint'($urandom_range(200000, 1000)));
+      idle($urandom_range(40, 10));
+    end
+    send_release(boundary[0] - ns80(2000));
+    expect_fate(last_head, FateLate, '0, "frame under the retired floor");
   endtask
 
   // Reset in mid-traffic, then a frame offered in the first cycle of
@@ -746,6 +915,11 @@ module tb_hold;
     max_wait             = 0;
     ready_percent        = 100;
     stall_run            = 0;
+    check_records        = 1'b0;
+    record_version       = 0;
+    record_seen_version  = 0;
+    record_change_cycle  = 0;
+    record_reported      = 1'b0;
     max_stall            = 0;
     forward_request      = '0;
     backward_request     = '0;
@@ -786,6 +960,7 @@ module tb_hold;
       "giant_step": test_giant_step();
       "sweep_traffic": test_sweep_traffic();
       "stale_step": test_stale_step();
+      "floor_record": test_floor_record();
       default: begin
         $display("ERROR: test expected a known name seen %s", test);
         errors++;
