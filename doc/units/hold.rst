@@ -165,6 +165,9 @@ record it would get the next newer offset. Retiring a few cycles after that
 instant, as the pipelined compare does, changes nothing, except for a frame
 whose R equals the boundary exactly. The next newer offset of a record is the offset in force
 just after its own step, so its retire time is fixed when it is made.
+Retiring a record or the floor changes no frame's fate at the ports, because
+every frame it covers is late by then. The unit tests therefore compare the
+record state inside the unit with their own model.
 
 An example with ``late_tolerance`` 10 µs. The offset is 0, schedule time is
 1,000 µs and the largest admitted R is 1,200 µs. A step of -100 µs records
@@ -399,36 +402,117 @@ Meeting points
 Protocol model
 ^^^^^^^^^^^^^^
 
-``dv/model/hold_pipeline.m`` models the pipeline cycle by cycle: admission
-with the offset records and the policies, the arbiter, admit and load
-operations with their RAM read cycle, the walk one frame a cycle, the sweep
-and drain, the sorter and the release. Time runs in half slots, and one
-cycle may advance it by a half slot, a forward step of 3 half slots or of
-two turns, or make a backward step of one half slot. Egate is ready or not
-in every cycle. It checks that a frame is in exactly one place (ownership
-and list counts), that a released frame has no smaller S anywhere in the
-wheel, that a sweep and drain hold only due frames, that S is monotonic in R over all admitted frames,
-that the sorter stays ordered and never overflows, and deadlock (a state in
-which no rule changes anything). A finished run restarts, so that only a
-stuck state stutters.
+``dv/model/hold_pipeline.m`` models the pipeline cycle by cycle with its
+tables. A frame is judged (offset records, too-early and late tests) as it
+enters stage H, takes the epoch of its late test, and moves on to the pend
+register, which it holds until its list operation ends. The arbiter
+alternates between the loader and admissions or queue replays. An admission
+reads the slot entry and in the next cycle appends, inserts straight into the
+sorter or drops on overflow. A load marks the entry loaded (or invalid in a
+sweep) and the walk inserts one frame a cycle. The model has the sweep with
+its one-cycle queue appends, the restart slot, the replay of the queue with
+the three-cycle info RAM read for an overflow drop, the epoch mark with the
+stale frames that go ahead of the sweep or make it wait, the drain, and a
+sorter that accepts a removal and an insert in one cycle. The release takes
+the head when it is due (or without the test in a sweep after a giant step
+and in the drain), never while an earlier slot is walked, and never in a
+cycle in which the info RAM is written or read for a free request. Step
+events reach the loader one cycle after the time, as in the unit.
 
-It runs with 4 slots, a 4-entry sorter, ``slot_limit`` 1, 2 frames, one
-forward step and up to three backward steps: 5,973,270 states in 212 s on an
-idle machine (272 s on a loaded one), no error. The same model with 3 frames did not finish within five
-minutes, so it leaves out the sorter filling up, more than two frames in one
-slot, and frames overtaking each other three at a time. It uses absolute
-time, so key and slot aliasing are left to the proofs and the tests, as are
-the fraction bits, the lead time (zero in the model), the info RAM and the
-free port. Time may advance a half slot per cycle, far faster than in the
-chip, which stresses the loader.
+Time runs in half slots. In one cycle time may stand, advance half a slot,
+take a forward step of 1.5 slots (a walk), of 1.25 turns (a lag sweep) or of
+two turns (a sweep and drain), or a backward step of half a slot. Time
+advances only while the loader has loaded the slot that time moves into. In
+the chip a slot lasts 92 cycles and a load takes 3 + n, so only steps make
+the loader lag. Time that races ahead of the loader would start lag sweeps
+with no step, which the chip cannot do. Egate is ready or not in every
+cycle.
 
-The model predates the sweep queue. It still holds admission back during a
-sweep and drains the sorter before admission resumes, so it does not cover
-the queue and its admission, the restart slot, the epoch mark or the info
-RAM read for a queued frame's free request. The unit tests below cover them.
+The model checks that every frame is in exactly one place (stage H, the
+pend register, the queue, a replay, a slot list, a walk or the sorter),
+following the next RAM for lists and the queue and comparing their counts.
+It checks that a released frame has no smaller S in a list, the queue or
+the sorter, that every sorter entry is due while the due test is off, that S
+is monotonic in R over all admitted frames, that the sorter stays ordered
+and never overflows, that no slot is loaded twice, that no frame is
+appended to a loaded slot, that no list of another turn is left behind,
+that a queued frame never finds its slot already passed, and deadlock (a
+state whose every successor is itself). A finished run restarts, so that
+only a stuck state stutters. Cover statements count the states of interest,
+and a cover that is never reached fails the run:
 
-The modeller had to decide the following, each found as a counterexample
-and covered by the ``hold_counterexamples`` test:
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20
+
+   * - Cover
+     - States
+   * - Record live
+     - 159,249
+   * - Sorter full
+     - 77,909
+   * - Walk of a skipped slot
+     - 1,967
+   * - Lag sweep
+     - 111,942
+   * - Giant sweep
+     - 157,600
+   * - Stale frame ahead of the sweep
+     - 6,038
+   * - Frame queued in a sweep
+     - 89,214
+   * - Two frames queued
+     - 9,936
+   * - Queued frame admitted
+     - 2,700
+   * - Queued frame overflows
+     - 180
+   * - New frame waits behind the queue
+     - 336
+   * - Walk from the restart slot
+     - 44,077
+   * - Drain
+     - 2,874
+
+It runs with 4 slots, a 2-entry sorter, ``slot_limit`` 1, 2 frames,
+``late_tolerance`` half a slot, ``max_hold`` 1.5 slots, one forward and one
+backward step, arrivals and steps in the first 3 slots after the start or
+the forward step, and release times within half a slot of local time. The
+run in ``make model`` explored 893,386 states in 90 s (138 s with rumur and
+the compiler, on a loaded machine) and found no error. With two backward
+steps, arrivals and steps over 4 slots and release times from a slot before
+to a slot after local time it reached 6,375,187 states and ran 780 s on a loaded machine, so
+those were cut.
+
+What the model leaves out:
+
+* More than two frames and one backward step, so a full sorter holds two
+  frames, a slot holds one, and one record is made at most. Two live
+  records and the floor are left to ``hold_backward_step``,
+  ``hold_record_case`` and ``hold_floor_record``.
+* The admission stages before the late test, and with them the three
+  cycles that a sweep waits for frames judged before its step. A frame
+  dropped by a policy leaves at once instead of passing the pend register.
+* A second forward step, so a step during a sweep or its queue and a lag
+  sweep built from several smaller steps are not covered. With one step a
+  stale frame always lies within a turn of the loader, so the queue's path
+  for stale frames (straight into the sorter after the sweep) is not
+  reached either.
+* Waits long enough for a frame to fall behind ``late_tolerance``, because
+  time stands still while the loader lags.
+* Absolute time is used, so key and slot aliasing are left to the proofs
+  and the tests, as are the fraction bits, the lead time (zero in the
+  model), the output FIFO and backpressure on the free port.
+
+To see that the checks can fail, we ran copies of the model with one fault
+each: the loader not waiting for the queue, the loader restarting at the
+current slot instead of the restart slot (both found as a queued frame that
+finds its slot passed), and stale frames never going ahead of the sweep
+(found as a release out of S order). The model with the sweep queue found no
+fault in the unit, so it added no directed test.
+
+An earlier model without the sweep queue found the following, each covered
+by the ``hold_counterexamples`` test:
 
 * A slot list is in arrival order, not S order. When a slot is walked after
   it is already due, the first frame walked could leave before a later frame
@@ -492,7 +576,10 @@ policies, the offset records and the slot counts, written from this
 section. It checks every frame's fate, drop reason, free request and S,
 checks that no frame reaches egate before S less the lead time or after a
 frame held earlier with a smaller S, and measures the wait from due (or from
-admission, for a late frame) to egate.
+admission, for a late frame) to egate. In ``hold_backward_step``,
+``hold_record_case`` and ``hold_floor_record`` it also compares the unit's
+floor and records (boundary, offset and retire time) with its model once 16
+cycles have passed since the model last changed them.
 
 .. list-table::
    :header-rows: 1
@@ -512,6 +599,12 @@ admission, for a late frame) to egate.
      - three steps of -100 µs with frames on both sides of the boundary
    * - ``hold_record_case``
      - the example above, then three backward steps with two records live
+   * - ``hold_floor_record``
+     - three steps of -20 µs, each after a new largest R, so the third makes
+       the floor. After every step a frame under each boundary must get that
+       record's offset (the floor's frame is dropped as late) and a frame
+       above them the new offset. The floor must retire 30 µs before the
+       record above it, at its boundary plus 20 µs plus ``late_tolerance``
    * - ``hold_wrap``
      - schedule time 400 µs before the wrap of the nanosecond field
    * - ``hold_counterexamples``

@@ -1,42 +1,44 @@
--- Hold pipeline of abt_hold, cycle by cycle: admission with offset records,
--- one arbiter over the slot table and next RAM, loader one slot ahead with
--- the walk after a forward step, direct inserts and the exact-time sorter.
--- Time unit is half a slot. Lead time is zero, so a frame is due at S.
+-- Hold pipeline of abt_hold, cycle by cycle. Time unit is half a slot, and
+-- the lead time is zero, so a frame is due at S.
 
 const
-  NSLOT: 4;        -- wheel slots
-  NSORT: 4;        -- sorter entries
+  NSLOT: 4;        -- wheel slots, one turn is 2 * NSLOT half slots
+  NSORT: 2;        -- sorter entries, slot_limit is at most half of them
   NFR: 2;          -- frames
   LIMIT: 1;        -- slot_limit, so that two frames can overflow a slot
   LT: 1;           -- late tolerance
+  LTSLOT: LT / 2;  -- late tolerance in whole slots, as the restart slot uses it
   MH: 3;           -- max hold, LT + MH <= horizon - 2 slots
-  TMAX: 9;         -- last schedule time explored
+  TMAX: 6;         -- last time at which frames arrive or steps come, less forward steps
   FWDMAX: 1;       -- forward steps in one run
-  BACKMAX: 3;      -- backward steps in one run
-  BIG: 4 * NSLOT;  -- two turns: every held frame is due and keys may alias
-  TEND: TMAX + MH + 2;  -- time runs on without arrivals or steps
+  BACKMAX: 1;      -- backward steps in one run
+  WALKSTEP: 3;     -- forward step that the loader walks
+  TURNSTEP: 10;    -- forward step of more than a turn: lag sweep
+  BIG: 4 * NSLOT;  -- two turns: sweep and drain, keys may alias
+  TEND: TMAX + MH + 2;  -- time runs on without arrivals or steps, less forward steps
 
 type
-  tval: 0..TMAX + BIG;
-  slotnum: 0..(TMAX + BIG) / 2 + 2;
+  tval: 0..TEND + BIG;
+  slotnum: 0..(TEND + BIG) / 2 + 2;
   fid: 1..NFR;
   fptr: 0..NFR;
   sidx: 0..NSLOT - 1;
   pos: 0..NSORT - 1;
   cnt_t: 0..NSORT;
   off_t: 0..BACKMAX;
-  where_t: enum { Idle, Pend, List, Sorter, Gone, Dropped };
-  op_t: enum { OpNone, OpAdmitRd, OpAdmitWr, OpLoadRd, OpLoadWr, OpWalk };
+  where_t: enum { Idle, Judged, Pend, Queue, Replay, List, Sorter, Gone, Dropped };
+  op_t: enum { OpIdle, OpAdmit, OpLoad, OpWalk, OpFetch, OpCapture, OpDrop };
 
   frame_t: record
     loc: where_t;
     r: tval;
     s: tval;
+    ep: boolean;   -- epoch of the late test
   end;
 
   entry_t: record
     valid: boolean;
-    turn: slotnum;
+    turn: 0..(TEND + BIG) / (2 * NSLOT) + 1;
     loaded: boolean;
     cnt: 0..LIMIT;
     head: fptr;
@@ -47,34 +49,45 @@ type
     v: boolean;
     b: tval;
     o: off_t;
-    t: 0..TMAX + BIG + BACKMAX + LT + 1;
+    t: 0..TEND + BIG + BACKMAX + LT + 1;
   end;
 
 var
   now: tval;
   off: off_t;
   fwd_steps: 0..FWDMAX;
+  fwd_size: 0..BIG;       -- forward step taken in this run
   back_steps: 0..BACKMAX;
+  turn_pulse: boolean;    -- step of a turn or more, seen one cycle later
+  giant_pulse: boolean;   -- step of two turns or more, seen one cycle later
   fr: array[fid] of frame_t;
   tab: array[sidx] of entry_t;
   nxt: array[fid] of fptr;
   srt: array[pos] of fptr;
   srt_n: cnt_t;
-  pend: fptr;
+  hst: fptr;              -- stage H: judged, on its way to the pend register
+  pend: fptr;             -- pend register, held until its operation ends
   op: op_t;
-  op_slot: slotnum;
   op_frame: fptr;
+  op_slot: slotnum;
+  op_drain: boolean;
+  op_replay: boolean;
+  op_flush: boolean;
   walk_ptr: fptr;
   walk_left: 0..LIMIT;
   load_slot: slotnum;
-  arb_load_turn: boolean;
+  load_turn: boolean;
   flush: boolean;
-  flush_left: 0..NSLOT;
-  op_flush: boolean;
-  op_drain: boolean;
   flush_started: boolean;
-  drain: boolean;
+  flush_left: 0..NSLOT;
+  restart: slotnum;
+  sweep_giant: boolean;
   giant: boolean;
+  drain: boolean;
+  epoch: boolean;
+  q_first: fptr;
+  q_tail: fptr;
+  q_count: 0..NFR;
   rec: array[0..1] of record_t;
   floor: record_t;
   max_r_v: boolean;
@@ -91,7 +104,12 @@ begin
   return now / 2;
 end;
 
--- Offset in force for release time r (floor handled by the caller)
+function stale(f: fid): boolean;
+begin
+  return fr[f].ep != epoch;
+end;
+
+-- Offset in force for release time r (the floor is handled by the caller)
 function offset_of(r: tval): off_t;
 begin
   if rec[0].v & r <= rec[0].b then return rec[0].o; endif;
@@ -99,9 +117,10 @@ begin
   return off;
 end;
 
+-- Admitted and not yet released
 function held(f: fid): boolean;
 begin
-  return fr[f].loc = List | fr[f].loc = Sorter;
+  return fr[f].loc = Queue | fr[f].loc = Replay | fr[f].loc = List | fr[f].loc = Sorter;
 end;
 
 procedure sorter_insert(f: fid);
@@ -170,9 +189,9 @@ begin
   off := off + 1;
 end;
 
--- Arrival: R, offset, policies
+-- Arrival: R, offset and the too-early and late policies, into stage H
 procedure arrive(f: fid; r: tval);
-var s: 0..TMAX + BIG + 2 * BACKMAX;
+var s: 0..TEND + BIG + 2 * BACKMAX;
 begin
   fr[f].r := r;
   if floor.v & r <= floor.b then
@@ -192,8 +211,9 @@ begin
         endif;
       endfor;
       fr[f].s := s;
-      fr[f].loc := Pend;
-      pend := f;
+      fr[f].ep := epoch;
+      fr[f].loc := Judged;
+      hst := f;
       if !max_r_v | r > max_r then
         max_r := r;
         max_r_v := true;
@@ -208,121 +228,311 @@ begin
   return tab[k % NSLOT].valid & tab[k % NSLOT].turn = k / NSLOT;
 end;
 
--- One cycle of the list engine
-procedure list_engine();
-var k: slotnum; e: entry_t; f: fid; want_load, want_admit: boolean; d: -8..16;
+-- Admission operation on the slot entry read in the grant cycle
+procedure admit_op();
+var f: fid; k: slotnum; e: entry_t; live, direct: boolean; count: 0..LIMIT;
 begin
+  f := op_frame;
+  k := slot_of(fr[f].s);
+  e := tab[k % NSLOT];
+  live := entry_live(k);
+  if live then count := e.cnt; else count := 0; endif;
+  direct := k < load_slot;
+  if !op_drain & count >= LIMIT then
+    -- overflow; a queued frame reads its free request from the info RAM
+    fr[f].loc := Dropped;
+    if op_replay then op := OpFetch; else op := OpIdle; endif;
+  elsif op_drain | direct then
+    if srt_n < NSORT then
+      if !op_drain then
+        assert !op_replay "queued frame finds its slot passed";
+        if !live then
+          e.valid := true;
+          e.turn := k / NSLOT;
+          e.loaded := true;
+          undefine e.head;
+          undefine e.tail;
+        endif;
+        e.cnt := count + 1;
+        tab[k % NSLOT] := e;
+      endif;
+      sorter_insert(f);
+      op := OpIdle;
+    endif;
+  else
+    if live then
+      assert !e.loaded "append to a loaded slot";
+    else
+      e.valid := true;
+      e.turn := k / NSLOT;
+      e.loaded := false;
+    endif;
+    if count = 0 then
+      e.head := f;
+    else
+      nxt[e.tail] := f;
+    endif;
+    e.tail := f;
+    e.cnt := count + 1;
+    tab[k % NSLOT] := e;
+    fr[f].loc := List;
+    op := OpIdle;
+  endif;
+  if op != OpAdmit then
+    if !op_replay then pend := 0; endif;
+    op_replay := false;
+    op_drain := false;
+    undefine op_frame;
+  endif;
+end;
+
+-- Load: read the entry, mark it loaded (or invalid in a sweep), then walk
+procedure load_op();
+var k: slotnum; e: entry_t;
+begin
+  k := op_slot;
+  e := tab[k % NSLOT];
+  walk_left := 0;
+  if op_flush then
+    -- a sweep walks any list, and the walk slot takes the list's own turn
+    if e.valid & !e.loaded & e.cnt > 0 then
+      walk_ptr := e.head;
+      walk_left := e.cnt;
+      op_slot := e.turn * NSLOT + k % NSLOT;
+    endif;
+    undefine tab[k % NSLOT];
+    tab[k % NSLOT].valid := false;
+  elsif entry_live(k) then
+    assert !e.loaded "slot loaded twice";
+    if e.cnt > 0 then
+      walk_ptr := e.head;
+      walk_left := e.cnt;
+    endif;
+    tab[k % NSLOT].loaded := true;
+    undefine tab[k % NSLOT].head;
+    undefine tab[k % NSLOT].tail;
+  else
+    assert !(e.valid & !e.loaded & e.cnt > 0) "stale list of another turn";
+    tab[k % NSLOT].valid := true;
+    tab[k % NSLOT].turn := k / NSLOT;
+    tab[k % NSLOT].loaded := true;
+    tab[k % NSLOT].cnt := 0;
+    undefine tab[k % NSLOT].head;
+    undefine tab[k % NSLOT].tail;
+  endif;
+  op := OpWalk;
+end;
+
+-- End of a walk: the next slot, or the restart slot after a sweep
+procedure walk_end(giant_now: boolean);
+begin
+  undefine walk_ptr;
+  undefine op_slot;
+  op := OpIdle;
+  if op_flush then
+    if flush_left = 1 then
+      flush := false;
+      flush_left := 0;
+      drain := drain | sweep_giant | giant | giant_now;
+      load_slot := restart;
+    else
+      flush_left := flush_left - 1;
+      load_slot := load_slot + 1;
+    endif;
+  else
+    load_slot := load_slot + 1;
+  endif;
+end;
+
+startstate
+begin
+  now := 0;
+  off := 0;
+  fwd_steps := 0;
+  fwd_size := 0;
+  back_steps := 0;
+  turn_pulse := false;
+  giant_pulse := false;
+  for f: fid do
+    undefine fr[f];
+    fr[f].loc := Idle;
+    undefine nxt[f];
+  endfor;
+  for i: sidx do
+    undefine tab[i];
+    tab[i].valid := false;
+  endfor;
+  undefine srt;
+  srt_n := 0;
+  hst := 0;
+  pend := 0;
+  op := OpIdle;
+  undefine op_frame;
+  undefine op_slot;
+  op_drain := false;
+  op_replay := false;
+  op_flush := false;
+  undefine walk_ptr;
+  walk_left := 0;
+  load_slot := 0;
+  load_turn := false;
+  flush := false;
+  flush_started := false;
+  flush_left := 0;
+  undefine restart;
+  sweep_giant := false;
+  giant := false;
+  drain := false;
+  epoch := false;
+  q_first := 0;
+  q_tail := 0;
+  q_count := 0;
+  undefine rec;
+  rec[0].v := false;
+  rec[1].v := false;
+  undefine floor;
+  floor.v := false;
+  max_r_v := false;
+  undefine max_r;
+  max_r_new := false;
+end;
+
+-- One clock cycle. dt: time (0 stands, 1 advances half a slot, 2 to 4 are
+-- forward steps, 5 a backward step); a: arriving frame (0 none) with release
+-- time local + rsel - 1; ready: egate takes a frame.
+ruleset dt: 0..5; a: fptr; rsel: 0..2; ready: boolean do
+rule "cycle"
+  (dt = 0 | (dt = 1 & now - fwd_size < TEND & load_slot > slot_of(now + 1)) |
+   (now - fwd_size < TMAX & ((dt <= 4 & fwd_steps < FWDMAX) | (dt = 5 & back_steps < BACKMAX)))) &
+  (a = 0 | (now - fwd_size <= TMAX & fr[a].loc = Idle & now >= off & now - off + rsel >= 1 &
+            (a = 1 | fr[a - 1].loc != Idle))) &
+  (a != 0 | rsel = 0)
+==>
+var
+  h: fid;
+  k: slotnum;
+  adm: boolean; f: fid; stl: boolean;
+  listable, queueable, queue_open, frozen, ahead, sweep_wait: boolean;
+  want_load, want_replay, want_admit: boolean;
+  grant_load, grant_replay, grant_admit: boolean;
+  force_due, h_move, fetch, trigger, drain_done, lag_turn: boolean;
+  giant_now, turn_now: boolean;
+begin
+  -- Signals from the state at the start of the cycle
+  giant_now := giant_pulse;
+  turn_now := turn_pulse;
+  force_due := drain | (flush & sweep_giant);
+  fetch := op = OpFetch;
+  h_move := hst != 0 & pend = 0 & !fetch;
+  lag_turn := cur_slot() + 1 >= load_slot + NSLOT + 1;
+  trigger := !flush & q_count = 0 & (giant_now | lag_turn);
+  drain_done := drain & srt_n = 0 & q_count = 0 & op = OpIdle &
+                !(hst != 0 & stale(hst)) & !(pend != 0 & stale(pend));
+
+  -- Release of the sorter head. The admission write and a free-request read
+  -- of the info RAM go first. While a list is walked, only frames of earlier
+  -- slots leave.
+  if srt_n > 0 & ready & !h_move & !fetch then
+    h := srt[0];
+    if (force_due | fr[h].s <= now) &
+       (op != OpWalk | walk_left = 0 | slot_of(fr[h].s) < op_slot) then
+      for g: fid do
+        if held(g) then
+          assert fr[g].s >= fr[h].s "release out of S order";
+        endif;
+      endfor;
+      fr[h].loc := Gone;
+      sorter_pop();
+    endif;
+  endif;
+
+  -- Arbiter and list operations
   switch op
-  case OpNone:
-    want_load := flush | (load_slot <= cur_slot() + 1);
+  case OpIdle:
+    adm := pend != 0;
     want_admit := false;
-    if pend != 0 then
-      d := slot_of(fr[pend].s) - load_slot;
-      -- a frame that passed the policies before a flush goes ahead of the
-      -- walk if it can; otherwise it waits for the drain
-      if drain then
+    if adm then
+      f := pend;
+      k := slot_of(fr[f].s);
+      stl := stale(f);
+      listable := k < load_slot + NSLOT;
+    endif;
+    queue_open := flush | q_count != 0;
+    if adm & queue_open then
+      queueable := stl | (k >= restart & k < restart + NSLOT);
+    endif;
+    frozen := drain | q_count != 0;
+    ahead := flush & !flush_started & adm & stl & listable;
+    sweep_wait := !flush_started & ((hst != 0 & stale(hst)) | (adm & stl));
+    if flush then
+      want_load := !sweep_wait;
+    else
+      want_load := load_slot <= cur_slot() + 1 & !frozen;
+    endif;
+    want_replay := !flush & q_count != 0;
+    if adm then
+      if ahead then
         want_admit := true;
-      elsif flush then
-        want_admit := !flush_started & d < NSLOT;
-        if want_admit then want_load := false; endif;
+      elsif queue_open then
+        want_admit := queueable;
+      elsif stl then
+        want_admit := true;
+      elsif frozen then
+        want_admit := k >= load_slot & k < load_slot + NSLOT;
       else
-        want_admit := d < NSLOT;
+        want_admit := listable;
       endif;
     endif;
-    if want_load & (!want_admit | arb_load_turn) then
-      op := OpLoadRd;
+    grant_load := want_load & (!want_admit | load_turn);
+    grant_replay := want_replay & (!want_admit | load_turn);
+    grant_admit := want_admit & !grant_load & !grant_replay;
+    if grant_load then
+      op := OpLoad;
       op_slot := load_slot;
       op_flush := flush;
+      load_turn := false;
       if flush then flush_started := true; endif;
-      arb_load_turn := false;
-    elsif want_admit then
-      op := OpAdmitRd;
-      op_frame := pend;
-      op_drain := drain;
-      pend := 0;
-      arb_load_turn := true;
-    endif;
-
-  case OpAdmitRd:
-    op := OpAdmitWr;
-
-  case OpAdmitWr:
-    f := op_frame;
-    k := slot_of(fr[f].s);
-    e := tab[k % NSLOT];
-    if op_drain then
-      -- after a flush every earlier frame is due; the slot table is not used
-      if srt_n < NSORT then
-        sorter_insert(f);
-        op := OpNone; undefine op_frame;
-      endif;
-    else
-    if !entry_live(k) then
-      e.valid := true; e.turn := k / NSLOT; e.loaded := k < load_slot; e.cnt := 0;
-      undefine e.head; undefine e.tail;
-    endif;
-    if k < load_slot then
-      -- a slot passed by a flush is not live; the frame starts a fresh count
-      assert (entry_live(k) & e.loaded) | (!tab[k % NSLOT].valid | tab[k % NSLOT].turn < k / NSLOT)
-        "direct insert into a slot never loaded";
-    endif;
-    if e.cnt >= LIMIT then
-      fr[f].loc := Dropped;
-      op := OpNone; undefine op_frame;
-    elsif k < load_slot then
-      if srt_n < NSORT then
-        e.cnt := e.cnt + 1;
-        tab[k % NSLOT] := e;
-        sorter_insert(f);
-        op := OpNone; undefine op_frame;
-      endif;
-    else
-      if e.cnt = 0 then
-        e.head := f;
+    elsif grant_replay then
+      op := OpAdmit;
+      op_replay := true;
+      op_frame := q_first;
+      op_drain := stale(q_first);
+      fr[q_first].loc := Replay;
+      if q_count = 1 then
+        q_first := 0;
+        q_tail := 0;
       else
-        nxt[e.tail] := f;
+        q_first := nxt[q_first];
+        undefine nxt[op_frame];
       endif;
-      e.tail := f;
-      e.cnt := e.cnt + 1;
-      tab[k % NSLOT] := e;
-      fr[f].loc := List;
-      op := OpNone; undefine op_frame;
-    endif;
+      q_count := q_count - 1;
+      load_turn := false;
+    elsif grant_admit then
+      load_turn := true;
+      if queue_open & !ahead then
+        -- append to the sweep queue in one cycle
+        if q_count = 0 then
+          q_first := f;
+        else
+          nxt[q_tail] := f;
+        endif;
+        q_tail := f;
+        q_count := q_count + 1;
+        fr[f].loc := Queue;
+        pend := 0;
+      else
+        op := OpAdmit;
+        op_replay := false;
+        op_drain := stl & !ahead;
+        op_frame := f;
+      endif;
     endif;
 
-  case OpLoadRd:
-    op := OpLoadWr;
+  case OpAdmit:
+    admit_op();
 
-  case OpLoadWr:
-    k := op_slot;
-    e := tab[k % NSLOT];
-    walk_left := 0;
-    if op_flush then
-      if e.valid & !e.loaded & e.cnt > 0 then
-        walk_ptr := e.head;
-        walk_left := e.cnt;
-      endif;
-      undefine tab[k % NSLOT];
-      tab[k % NSLOT].valid := false;
-    elsif entry_live(k) then
-      assert !e.loaded "slot loaded twice";
-      if e.cnt > 0 then
-        walk_ptr := e.head;
-        walk_left := e.cnt;
-      endif;
-      tab[k % NSLOT].loaded := true;
-      undefine tab[k % NSLOT].head;
-      undefine tab[k % NSLOT].tail;
-    else
-      assert !(e.valid & !e.loaded & e.cnt > 0) "stale list of another turn";
-      tab[k % NSLOT].valid := true;
-      tab[k % NSLOT].turn := k / NSLOT;
-      tab[k % NSLOT].loaded := true;
-      tab[k % NSLOT].cnt := 0;
-      undefine tab[k % NSLOT].head;
-      undefine tab[k % NSLOT].tail;
-    endif;
-    op := OpWalk;
+  case OpLoad:
+    load_op();
 
   case OpWalk:
     if walk_left > 0 then
@@ -333,147 +543,94 @@ begin
         undefine nxt[f];
         walk_left := walk_left - 1;
       endif;
+    else
+      walk_end(giant_now);
     endif;
-    if walk_left = 0 then
-      undefine walk_ptr;
-      undefine op_slot;
-      op := OpNone;
-      if op_flush then
-        flush_left := flush_left - 1;
-        if flush_left = 0 then
-          flush := false;
-          drain := giant;
-          giant := false;
-          load_slot := cur_slot();
-        else
-          load_slot := load_slot + 1;
-        endif;
-      else
-        load_slot := load_slot + 1;
-      endif;
-    endif;
+
+  case OpFetch:
+    op := OpCapture;
+
+  case OpCapture:
+    op := OpDrop;
+
+  case OpDrop:
+    op := OpIdle;
   endswitch;
-end;
-
-startstate
-begin
-  now := 0;
-  off := 0;
-  fwd_steps := 0;
-  back_steps := 0;
-  for f: fid do
-    undefine fr[f];
-    fr[f].loc := Idle;
-    undefine nxt[f];
-  endfor;
-  for i: sidx do
-    undefine tab[i];
-    tab[i].valid := false;
-  endfor;
-  undefine srt;
-  srt_n := 0;
-  pend := 0;
-  op := OpNone;
-  undefine op_slot;
-  undefine op_frame;
-  undefine walk_ptr;
-  walk_left := 0;
-  load_slot := 0;
-  op_flush := false;
-  op_drain := false;
-  flush_started := false;
-  arb_load_turn := false;
-  flush := false;
-  flush_left := 0;
-  drain := false;
-  giant := false;
-  undefine rec;
-  rec[0].v := false;
-  rec[1].v := false;
-  undefine floor;
-  floor.v := false;
-  max_r_v := false;
-  undefine max_r;
-  max_r_new := false;
-end;
-
--- One clock cycle. dt: time advance (0, 1, a forward step of 3 or BIG, or a
--- backward step); a: arriving frame (0 none) with release time r; ready: egate.
-ruleset dt: 0..4; a: fptr; rsel: 0..4; ready: boolean do
-rule "cycle"
-  (dt = 0 | (dt = 1 & now < TEND) | now < TMAX) &
-  (dt <= 1 | (dt <= 3 & fwd_steps < FWDMAX) | (dt = 4 & back_steps < BACKMAX)) &
-  (a = 0 | (now <= TMAX & fr[a].loc = Idle & pend = 0 & !flush & !drain & now >= off & now - off + rsel >= 2 &
-            (a = 1 | fr[a - 1].loc != Idle))) &
-  (a != 0 | rsel = 0)
-==>
-var released: boolean; h: fid;
-begin
-  -- release of the sorter head
-  released := false;
-  if srt_n > 0 & ready then
-    h := srt[0];
-    -- while a slot list is being walked in, only frames of earlier slots leave
-    if fr[h].s <= now & (op != OpWalk | walk_left = 0 | slot_of(fr[h].s) < op_slot) then
-      for g: fid do
-        if held(g) then
-          assert fr[g].s >= fr[h].s "release out of S order";
-        endif;
-      endfor;
-      fr[h].loc := Gone;
-      sorter_pop();
-      released := true;
-    endif;
-  endif;
-  if drain & srt_n = 0 & pend = 0 & op = OpNone then drain := false; endif;
-  if giant | drain then
-    for i: pos do
-      if i < srt_n then assert fr[srt[i]].s <= now "flushed frame not due"; endif;
-    endfor;
+  if op != OpLoad & op != OpWalk then
+    op_flush := false;
   endif;
 
-  list_engine();
+  -- Sweep trigger, epoch and drain
+  if trigger then
+    flush := true;
+    flush_started := false;
+    flush_left := NSLOT;
+    restart := cur_slot() - LTSLOT - 2;
+    sweep_giant := giant | giant_now;
+    giant := false;
+  elsif giant_now then
+    giant := true;
+  endif;
+  if turn_now then epoch := !epoch; endif;
+  if drain_done then drain := false; endif;
+  if !flush & !trigger then sweep_giant := false; endif;
+  if !flush & !trigger & q_count = 0 then undefine restart; endif;
 
-  -- arrival, offset and policies
-  if a != 0 then
-    arrive(a, now - off + rsel - 2);
+  -- Stage H to the pend register, then a new arrival into stage H
+  if h_move then
+    pend := hst;
+    fr[pend].loc := Pend;
+    hst := 0;
+  endif;
+  if a != 0 & hst = 0 then
+    arrive(a, now - off + rsel - 1);
   endif;
 
-  -- time
+  -- Time
+  turn_pulse := false;
+  giant_pulse := false;
   if dt = 1 then
     now := now + 1;
   elsif dt = 2 then
-    now := now + 3;
+    now := now + WALKSTEP;
     fwd_steps := fwd_steps + 1;
+    fwd_size := WALKSTEP;
   elsif dt = 3 then
+    now := now + TURNSTEP;
+    fwd_steps := fwd_steps + 1;
+    fwd_size := TURNSTEP;
+    turn_pulse := true;
+  elsif dt = 4 then
     now := now + BIG;
     fwd_steps := fwd_steps + 1;
-  elsif dt = 4 then
+    fwd_size := BIG;
+    turn_pulse := true;
+    giant_pulse := true;
+  elsif dt = 5 then
     back_step();
     back_steps := back_steps + 1;
   endif;
-  if dt = 3 then giant := true; endif;
-  if dt = 3 | (cur_slot() + 1 >= load_slot + NSLOT + 1 & !flush) then
-    if !flush then
-      flush := true;
-      flush_left := NSLOT;
-      flush_started := false;
-    endif;
-  endif;
   retire();
 
+  -- During a sweep with force_due and the drain, every sorter entry is due
+  if drain | (flush & sweep_giant) then
+    for i: pos do
+      if i < srt_n then assert fr[srt[i]].s <= now "frame released without the due test not due"; endif;
+    endfor;
+  endif;
 end;
 end;
 
 -- A finished run starts again, so that only a stuck state stutters
 rule "restart"
-  now >= TEND & op = OpNone & pend = 0 & srt_n = 0 & !flush & !drain &
-  (forall f: fid do !held(f) endforall)
+  now - fwd_size >= TEND & op = OpIdle & hst = 0 & pend = 0 & srt_n = 0 & q_count = 0 & !flush & !drain &
+  !turn_pulse & !giant_pulse & (forall f: fid do !held(f) endforall)
 ==>
 begin
   now := 0;
   off := 0;
   fwd_steps := 0;
+  fwd_size := 0;
   back_steps := 0;
   for f: fid do
     undefine fr[f];
@@ -486,19 +643,18 @@ begin
   endfor;
   undefine srt;
   srt_n := 0;
-  undefine op_slot;
   undefine op_frame;
+  undefine op_slot;
   undefine walk_ptr;
   walk_left := 0;
   load_slot := 0;
-  op_flush := false;
-  op_drain := false;
+  load_turn := false;
   flush_started := false;
-  arb_load_turn := false;
   flush_left := 0;
-  flush := false;
-  drain := false;
   giant := false;
+  epoch := false;
+  q_first := 0;
+  q_tail := 0;
   undefine rec;
   rec[0].v := false;
   rec[1].v := false;
@@ -509,15 +665,50 @@ begin
   max_r_new := false;
 end;
 
--- Ownership: a held frame is in exactly one list or sorter place
+-- Queue and list membership, following the next RAM
+function in_chain(first: fptr; len: 0..NFR; f: fid): boolean;
+var p: fptr; found: boolean;
+begin
+  found := false;
+  p := first;
+  for i: 1..NFR do
+    if i <= len then
+      if p = f then found := true; endif;
+      if i < len then p := nxt[p]; endif;
+    endif;
+  endfor;
+  return found;
+end;
+
+function in_walk(f: fid): boolean;
+begin
+  return op = OpWalk & walk_left > 0 & in_chain(walk_ptr, walk_left, f);
+end;
+
+function in_slot_list(i: sidx; f: fid): boolean;
+begin
+  return tab[i].valid & !tab[i].loaded & tab[i].cnt > 0 & in_chain(tab[i].head, tab[i].cnt, f);
+end;
+
+function in_list(f: fid): boolean;
+begin
+  return exists i: sidx do in_slot_list(i, f) endexists;
+end;
+
+-- Ownership: every frame is in exactly one place
 invariant "ownership"
   forall f: fid do
+    ((fr[f].loc = Sorter) = (exists i: pos do i < srt_n & srt[i] = f endexists)) &
     (fr[f].loc = Sorter ->
-       (exists i: pos do i < srt_n & srt[i] = f endexists) &
        !(exists i: pos do exists j: pos do i < j & j < srt_n & srt[i] = f & srt[j] = f
-         endexists endexists))
-    &
-    (fr[f].loc != Sorter -> !(exists i: pos do i < srt_n & srt[i] = f endexists))
+         endexists endexists)) &
+    ((fr[f].loc = Judged) = (hst = f)) &
+    ((fr[f].loc = Pend) = (pend = f)) &
+    ((fr[f].loc = Replay) = (op = OpAdmit & op_replay & op_frame = f)) &
+    ((fr[f].loc = Queue) = (q_count > 0 & in_chain(q_first, q_count, f))) &
+    (fr[f].loc = List -> (in_walk(f) != in_list(f))) &
+    (fr[f].loc = List & !in_walk(f) -> in_slot_list(slot_of(fr[f].s) % NSLOT, f)) &
+    (fr[f].loc != List -> !in_walk(f) & !in_list(f))
   endforall;
 
 function list_frames(i: sidx): 0..NFR;
@@ -525,7 +716,7 @@ var n: 0..NFR;
 begin
   n := 0;
   for f: fid do
-    if fr[f].loc = List & slot_of(fr[f].s) % NSLOT = i then n := n + 1; endif;
+    if fr[f].loc = List & slot_of(fr[f].s) % NSLOT = i & !in_walk(f) then n := n + 1; endif;
   endfor;
   return n;
 end;
@@ -535,10 +726,35 @@ invariant "list counts"
     (tab[i].valid & !tab[i].loaded) -> tab[i].cnt = list_frames(i)
   endforall;
 
+function queue_frames(): 0..NFR;
+var n: 0..NFR;
+begin
+  n := 0;
+  for f: fid do
+    if fr[f].loc = Queue then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+invariant "queue count"
+  q_count = queue_frames();
+
 invariant "sorter order"
   forall i: pos do
     (i + 1 < srt_n) -> fr[srt[i]].s <= fr[srt[i + 1]].s
   endforall;
 
-invariant "sorter room"
-  srt_n <= NSORT;
+-- Reached states, printed with their counts
+cover "record live" rec[0].v;
+cover "sorter full" srt_n = NSORT;
+cover "walk of a skipped slot" op = OpWalk & walk_left > 0 & !op_flush & op_slot + 1 < cur_slot();
+cover "lag sweep" flush & !sweep_giant & flush_started;
+cover "giant sweep" flush & sweep_giant & flush_started;
+cover "stale frame ahead of the sweep" flush & (exists f: fid do fr[f].loc = List & stale(f) endexists);
+cover "frame queued in a sweep" flush & q_count > 0;
+cover "two frames queued" q_count = 2;
+cover "queued frame admitted" op = OpAdmit & op_replay & !op_drain;
+cover "queued frame overflows" op = OpFetch;
+cover "new frame waits behind the queue" !flush & q_count > 0 & pend != 0;
+cover "walk from the restart slot" !flush & q_count = 0 & !drain & load_slot + 2 < cur_slot();
+cover "drain" drain & srt_n > 0;
