@@ -14,7 +14,7 @@ const
   BACKMAX: 1;      -- backward steps in one run
   WALKSTEP: 3;     -- forward step that the loader walks
   TURNSTEP: 10;    -- forward step of more than a turn: lag sweep
-  BIG: 4 * NSLOT;  -- two turns: sweep and drain, keys may alias
+  BIG: 4 * NSLOT;  -- two turns: sweep and drain
   TEND: TMAX + MH + 2;  -- time runs on without arrivals or steps, less forward steps
 
 type
