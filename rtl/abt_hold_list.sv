@@ -411,8 +411,11 @@ module abt_hold_list
     end else begin
       // Flush and drain state. The restart slot is the earliest slot that a
       // frame judged after the trigger can have. A giant step that comes
-      // during a sweep is kept for the next one.
-      if (init_done_q && time_turn_step) begin
+      // during a sweep is kept for the next one. A second step before the
+      // sweep has started leaves the epoch alone, because frames judged
+      // before the first step may still wait in admission and would look
+      // current again.
+      if (init_done_q && time_turn_step && !(flush_q && !flush_started_q)) begin
         epoch_q <= !epoch_q;
       end
       if (init_done_q && time_giant_step) begin

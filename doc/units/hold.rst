@@ -259,6 +259,15 @@ in range of the loader goes ahead of the sweep and is swept with its slot.
 A marked frame that is not in range joins the queue and later goes straight
 into the sorter.
 
+A further step of a turn or more that comes after the sweep has been
+triggered, but before its first load, leaves the epoch bit as it is. Frames
+judged before the first step may still wait in admission then, and a second
+flip would make them look current again while a frame judged between the two
+steps looked marked. The sweep would wait for the marked frame, which waits
+behind a frame that cannot join the queue, and hold would hang. Frames judged
+between the two steps are then treated like frames judged after the second
+one.
+
 After a step of two turns or more, sorter keys of the frames held before it
 may alias into the future, so the sweep and the following drain release
 every sorter entry without the due test. The loader waits for the drain,
@@ -391,6 +400,10 @@ Meeting points
    * - Forward step of a turn or more during a sweep or its queue
      - The next sweep starts once the queue is empty. Frames judged after the
        step wait in admission until then.
+   * - Second forward step of a turn or more before the first load of the
+       sweep
+     - The epoch bit keeps its value, so frames judged before the first step
+       stay marked.
    * - Backward step with frames in admission
      - Applied when the offset stage is empty. Frames behind it see the new
        record, and frames ahead of it count in its boundary.
@@ -494,10 +507,10 @@ What the model leaves out:
   cycles that a sweep waits for frames judged before its step. A frame
   dropped by a policy leaves at once instead of passing the pend register.
 * A second forward step, so a step during a sweep or its queue and a lag
-  sweep built from several smaller steps are not covered. With one step a
-  stale frame always lies within a turn of the loader, so the queue's path
-  for stale frames (straight into the sorter after the sweep) is not
-  reached either.
+  sweep built from several smaller steps are not covered in ``make model``.
+  With one step a stale frame always lies within a turn of the loader, so
+  the queue's path for stale frames (straight into the sorter after the
+  sweep) is not reached either.
 * Waits long enough for a frame to fall behind ``late_tolerance``, because
   time stands still while the loader lags.
 * Absolute time is used, so key and slot aliasing are left to the proofs
@@ -508,8 +521,18 @@ To see that the checks can fail, we ran copies of the model with one fault
 each: the loader not waiting for the queue, the loader restarting at the
 current slot instead of the restart slot (both found as a queued frame that
 finds its slot passed), and stale frames never going ahead of the sweep
-(found as a release out of S order). The model with the sweep queue found no
-fault in the unit, so it added no directed test.
+(found as a release out of S order).
+
+A copy with two forward steps, in which a release out of S order only sets a
+flag (the known limit for frames judged between two close steps), found a
+deadlock in the unit. Frame A was judged before a step of 1.25 turns and
+waited in the pend register while a load was walked, and frame B was judged
+after it. A second such step flipped the epoch bit back before the sweep
+started, so A looked current and lay outside the queue's range, and B looked
+marked, so the sweep waited for B. The epoch bit now keeps its value while a
+sweep is triggered but not started, and ``hold_epoch_steps`` reproduces the
+case in the unit. That copy is not part of ``make model``, because its state
+space is larger.
 
 An earlier model without the sweep queue found the following, each covered
 by the ``hold_counterexamples`` test:
@@ -622,6 +645,11 @@ cycles have passed since the model last changed them.
    * - ``hold_stale_step``
      - a step of three turns that lands just after a frame's late test, so
        the frame goes ahead of the sweep
+   * - ``hold_epoch_steps``
+     - the model's deadlock: two steps of 1.5 turns about 20 cycles apart while a
+       walk is stalled on a full sorter, with one frame judged before the
+       first step and one between them. Every frame must leave within
+       60,000 cycles.
 
 Measured with the seeds of ``dv/unit/hold/tests.list``:
 

@@ -571,7 +571,7 @@ begin
   elsif giant_now then
     giant := true;
   endif;
-  if turn_now then epoch := !epoch; endif;
+  if turn_now & !(flush & !flush_started) then epoch := !epoch; endif;
   if drain_done then drain := false; endif;
   if !flush & !trigger then sweep_giant := false; endif;
   if !flush & !trigger & q_count = 0 then undefine restart; endif;

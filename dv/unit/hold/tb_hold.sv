@@ -755,6 +755,54 @@ module tb_hold;
     expect_fate(last_head, FateLate, '0, "frame under the retired floor");
   endtask
 
+  // Two forward steps of 1.5 turns a few cycles apart, before the sweep of
+  // the first has started. Frame A is judged before the first step and waits
+  // in the pend register behind a walk stalled on a full sorter, and frame B
+  // is judged between the steps. Every frame must leave.
+  task automatic test_epoch_steps();
+    longint unsigned slot_ns;
+    longint unsigned first_slot;
+    int              guard;
+    cfg.slot_limit = 4'd8;
+    ready_percent  = 0;
+
+    // Three slots of eight frames, from the start of a slot
+    while ((sched_time >> 16) % 256 > 40) @(posedge clk);
+    first_slot = 64'(sched_time >> 24) + 3;
+    for (int k = 0; k < 3; k++) begin
+      for (int i = 0; i < 8; i++) begin
+        slot_ns = (first_slot + 64'(k)) * 256 + 20 + 25 * i;
+        send_release(ns80(slot_ns));
+      end
+    end
+
+    // The walk of the third slot stalls on the full sorter
+    while (64'(sched_time >> 24) < first_slot + 1) @(posedge clk);
+    idle(30);
+
+    send(100000);
+    idle(14);
+    forward_request = ns80(64'(NumSlots) * 384);
+    idle(4);
+    send(100000);
+    idle(12);
+    forward_request = ns80(64'(NumSlots) * 384);
+    idle(4);
+    ready_percent = 100;
+
+    guard = 0;
+    while (frames.size() != 0 && guard < 60000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (frames.size() != 0) begin
+      $display("ERROR: epoch steps expected every frame gone within 60000 cycles seen %0d held",
+               frames.size());
+      errors++;
+      $finish;
+    end
+  endtask
+
   // Reset in mid-traffic, then a frame offered in the first cycle of
   // init_done. Frames held at the reset are lost with the unit's state.
   task automatic test_reset();
@@ -961,6 +1009,7 @@ module tb_hold;
       "sweep_traffic": test_sweep_traffic();
       "stale_step": test_stale_step();
       "floor_record": test_floor_record();
+      "epoch_steps": test_epoch_steps();
       default: begin
         $display("ERROR: test expected a known name seen %s", test);
         errors++;
