@@ -9,7 +9,8 @@ module abt_hold
 #(
     parameter int unsigned NumSlots = Slots,
     parameter int unsigned NumSorterEntries = SorterEntries,
-    parameter int unsigned NumCells = Cells
+    parameter int unsigned NumCells = Cells,
+    parameter int unsigned SlotWidthNs = SlotNs
 ) (
     input  logic          clk,
     input  logic          rst_n,
@@ -44,15 +45,16 @@ module abt_hold
 );
 
   localparam int unsigned SlotW = $clog2(NumSlots);
+  localparam int unsigned SlotShift = $clog2(SlotWidthNs);
   localparam int unsigned AbsW = SlotW + 3;
-  localparam int unsigned KeyW = AbsW + 8;
+  localparam int unsigned KeyW = AbsW + SlotShift;
   localparam int unsigned PtrW = $clog2(NumCells);
   localparam int unsigned InfoW = TimeW + 2 * CellW + LenW + ClassW + $bits(abt_flags_t) - CellW;
   localparam int unsigned SorterCountW = $clog2(NumSorterEntries + 1);
   localparam int unsigned FreeDepth = 4;
 
   // Egress lead time in ns: half a slot
-  localparam logic [KeyW-1:0] LeadNs = KeyW'(128);
+  localparam logic [KeyW-1:0] LeadNs = KeyW'(SlotWidthNs / 2);
 
   // Time samples
   abt_time_t            sched_q;
@@ -71,13 +73,13 @@ module abt_hold
       sched_q <= tbase_sched_time;
       due_key_q <= tbase_sched_time.ns[KeyW-1:0] + LeadNs;
       // A forward step of two turns or more leaves every held frame due
-      giant_step_q <= tbase_step.valid && !tbase_step.size[79] && (|tbase_step.size[79:16+SlotW+9]);
+      giant_step_q <= tbase_step.valid && !tbase_step.size[79] && (|tbase_step.size[79:16+SlotW+SlotShift+1]);
       // A forward step of a turn or more leaves every frame judged before it due
-      turn_step_q <= tbase_step.valid && !tbase_step.size[79] && (|tbase_step.size[79:16+SlotW+8]);
+      turn_step_q <= tbase_step.valid && !tbase_step.size[79] && (|tbase_step.size[79:16+SlotW+SlotShift]);
     end
   end
 
-  assign time_slot = sched_q.ns[KeyW-1:8];
+  assign time_slot = sched_q.ns[KeyW-1:SlotShift];
 
   // Admission
   logic                  list_init_done;

@@ -15,6 +15,7 @@ module abt_hold_list
     localparam int unsigned SlotW = $clog2(NumSlots),
     localparam int unsigned AbsW = SlotW + 3,
     localparam int unsigned TurnW = AbsW - SlotW,
+    localparam int unsigned SlotShift = KeyW - AbsW,
     localparam int unsigned PtrW = $clog2(NumCells)
 ) (
     input  logic clk,
@@ -63,13 +64,13 @@ module abt_hold_list
 );
 
   typedef struct packed {
-    logic             valid;
-    logic [TurnW-1:0] turn;
-    logic             loaded;
-    logic [3:0]       count;
-    logic [PtrW-1:0]  head;
-    logic [7:0]       head_offset;
-    logic [PtrW-1:0]  tail;
+    logic                 valid;
+    logic [TurnW-1:0]     turn;
+    logic                 loaded;
+    logic [3:0]           count;
+    logic [PtrW-1:0]      head;
+    logic [SlotShift-1:0] head_offset;
+    logic [PtrW-1:0]      tail;
   } slot_entry_t;
 
   typedef struct packed {
@@ -97,94 +98,94 @@ module abt_hold_list
     OpDrop
   } op_e;
 
-  op_e                     op_q;
-  logic        [  SlotW:0] init_index_q;
-  logic                    init_done_q;
-  logic        [ AbsW-1:0] load_slot_q;
-  logic                    load_turn_q;
-  logic                    op_drain_q;
-  logic                    op_flush_q;
-  logic                    op_replay_q;
-  logic        [ KeyW-1:0] op_key_q;
-  logic        [ PtrW-1:0] op_head_q;
-  logic                    op_past_q;
-  logic                    flush_q;
-  logic                    flush_started_q;
-  logic        [      1:0] flush_delay_q;
-  logic        [  SlotW:0] flush_left_q;
-  logic        [ AbsW-1:0] restart_slot_q;
-  logic                    epoch_q;
-  queued_t                 queue_first_q;
-  logic        [ PtrW-1:0] queue_tail_q;
-  logic        [   PtrW:0] queue_count_q;
-  logic                    queue_fetch_q;
-  abt_free_t               drop_free_q;
-  logic                    giant_q;
-  logic                    sweep_giant_q;
-  logic                    drain_q;
-  logic        [      3:0] walk_left_q;
-  logic                    walk_first_q;
-  logic        [ PtrW-1:0] walk_head_q;
-  logic        [      7:0] walk_offset_q;
-  logic        [ AbsW-1:0] walk_slot_q;
+  op_e                         op_q;
+  logic        [      SlotW:0] init_index_q;
+  logic                        init_done_q;
+  logic        [     AbsW-1:0] load_slot_q;
+  logic                        load_turn_q;
+  logic                        op_drain_q;
+  logic                        op_flush_q;
+  logic                        op_replay_q;
+  logic        [     KeyW-1:0] op_key_q;
+  logic        [     PtrW-1:0] op_head_q;
+  logic                        op_past_q;
+  logic                        flush_q;
+  logic                        flush_started_q;
+  logic        [          1:0] flush_delay_q;
+  logic        [      SlotW:0] flush_left_q;
+  logic        [     AbsW-1:0] restart_slot_q;
+  logic                        epoch_q;
+  queued_t                     queue_first_q;
+  logic        [     PtrW-1:0] queue_tail_q;
+  logic        [       PtrW:0] queue_count_q;
+  logic                        queue_fetch_q;
+  abt_free_t                   drop_free_q;
+  logic                        giant_q;
+  logic                        sweep_giant_q;
+  logic                        drain_q;
+  logic        [          3:0] walk_left_q;
+  logic                        walk_first_q;
+  logic        [     PtrW-1:0] walk_head_q;
+  logic        [SlotShift-1:0] walk_offset_q;
+  logic        [     AbsW-1:0] walk_slot_q;
 
-  logic                    slot_en;
-  logic                    slot_we;
-  logic        [SlotW-1:0] slot_addr;
-  slot_entry_t             slot_wdata;
-  slot_entry_t             slot_rdata;
-  logic                    next_en;
-  logic                    next_we;
-  logic        [ PtrW-1:0] next_addr;
-  next_entry_t             next_wdata;
-  next_entry_t             next_rdata;
+  logic                        slot_en;
+  logic                        slot_we;
+  logic        [    SlotW-1:0] slot_addr;
+  slot_entry_t                 slot_wdata;
+  slot_entry_t                 slot_rdata;
+  logic                        next_en;
+  logic                        next_we;
+  logic        [     PtrW-1:0] next_addr;
+  next_entry_t                 next_wdata;
+  next_entry_t                 next_rdata;
 
-  logic        [ AbsW-1:0] lag;
-  logic                    lag_behind;
-  logic                    lag_turn;
-  logic        [ AbsW-1:0] new_slot;
-  logic        [ AbsW-1:0] new_distance;
-  logic        [ AbsW-1:0] new_restart_distance;
-  logic                    new_listable;
-  logic                    new_queueable;
-  logic        [ AbsW-1:0] admit_slot;
-  logic        [ AbsW-1:0] admit_distance;
-  logic                    admit_direct;
-  logic                    queue_ready;
-  logic                    loader_frozen;
-  logic                    queue_open;
-  logic                    stale_ahead;
-  logic                    sweep_wait;
-  logic                    want_load;
-  logic                    want_admit;
-  logic                    want_replay;
-  logic                    grant_load;
-  logic                    grant_admit;
-  logic                    grant_append;
-  logic                    grant_replay;
-  queued_t                 new_frame;
-  logic                    entry_live;
-  logic        [      3:0] entry_count;
-  logic                    entry_full;
-  logic                    admit_done;
-  logic                    admit_overflow;
-  logic                    load_has_frames;
-  logic                    walk_insert;
-  logic                    walk_done;
-  logic        [ PtrW-1:0] walk_cell;
-  logic        [      7:0] walk_offset;
-  logic                    flush_trigger;
+  logic        [     AbsW-1:0] lag;
+  logic                        lag_behind;
+  logic                        lag_turn;
+  logic        [     AbsW-1:0] new_slot;
+  logic        [     AbsW-1:0] new_distance;
+  logic        [     AbsW-1:0] new_restart_distance;
+  logic                        new_listable;
+  logic                        new_queueable;
+  logic        [     AbsW-1:0] admit_slot;
+  logic        [     AbsW-1:0] admit_distance;
+  logic                        admit_direct;
+  logic                        queue_ready;
+  logic                        loader_frozen;
+  logic                        queue_open;
+  logic                        stale_ahead;
+  logic                        sweep_wait;
+  logic                        want_load;
+  logic                        want_admit;
+  logic                        want_replay;
+  logic                        grant_load;
+  logic                        grant_admit;
+  logic                        grant_append;
+  logic                        grant_replay;
+  queued_t                     new_frame;
+  logic                        entry_live;
+  logic        [          3:0] entry_count;
+  logic                        entry_full;
+  logic                        admit_done;
+  logic                        admit_overflow;
+  logic                        load_has_frames;
+  logic                        walk_insert;
+  logic                        walk_done;
+  logic        [     PtrW-1:0] walk_cell;
+  logic        [SlotShift-1:0] walk_offset;
+  logic                        flush_trigger;
 
   // Distances on the absolute slot number, modulo eight turns
   assign lag = time_slot + AbsW'(1) - load_slot_q;
   assign lag_behind = !lag[AbsW-1];
   assign lag_turn = lag_behind && (lag > AbsW'(NumSlots));
-  assign new_slot = admit_key[KeyW-1:8];
+  assign new_slot = admit_key[KeyW-1:SlotShift];
   assign new_distance = new_slot - load_slot_q;
   assign new_listable = new_distance[AbsW-1] || (new_distance < AbsW'(NumSlots));
   assign new_restart_distance = new_slot - restart_slot_q;
   assign new_queueable = admit_stale || (new_restart_distance < AbsW'(NumSlots));
-  assign admit_slot = op_key_q[KeyW-1:8];
+  assign admit_slot = op_key_q[KeyW-1:SlotShift];
   assign admit_distance = admit_slot - load_slot_q;
   assign admit_direct = admit_distance[AbsW-1];
   assign flush_trigger        = init_done_q && !flush_q && (queue_count_q == 0) &&
@@ -249,7 +250,7 @@ module abt_hold_list
 
   // Walk: the first frame comes from the slot entry, the rest from next RAM
   assign walk_cell = walk_first_q ? walk_head_q : next_rdata.next;
-  assign walk_offset = walk_first_q ? walk_offset_q : next_rdata.next_key[7:0];
+  assign walk_offset = walk_first_q ? walk_offset_q : next_rdata.next_key[SlotShift-1:0];
   assign walk_insert = (op_q == OpWalk) && (walk_left_q != 0) && sorter_has_room;
   assign walk_done = (op_q == OpWalk) && (walk_left_q == 0);
 
@@ -272,7 +273,7 @@ module abt_hold_list
         if (grant_load) begin
           slot_addr = load_slot_q[SlotW-1:0];
         end else if (grant_replay) begin
-          slot_addr = queue_first_q.key[8+:SlotW];
+          slot_addr = queue_first_q.key[SlotShift+:SlotW];
         end else begin
           slot_addr = new_slot[SlotW-1:0];
         end
@@ -289,7 +290,7 @@ module abt_hold_list
           slot_wdata.tail = op_head_q;
           if (entry_count == 0) begin
             slot_wdata.head        = op_head_q;
-            slot_wdata.head_offset = op_key_q[7:0];
+            slot_wdata.head_offset = op_key_q[SlotShift-1:0];
           end
         end
       end
@@ -426,7 +427,7 @@ module abt_hold_list
         flush_started_q <= 1'b0;
         flush_delay_q   <= 2'd3;
         flush_left_q    <= (SlotW + 1)'(NumSlots);
-        restart_slot_q  <= time_slot - AbsW'(cfg_late_tolerance >> 8) - AbsW'(2);
+        restart_slot_q  <= time_slot - AbsW'(cfg_late_tolerance >> SlotShift) - AbsW'(2);
         sweep_giant_q   <= giant_q || time_giant_step;
         giant_q         <= 1'b0;
       end

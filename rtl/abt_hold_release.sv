@@ -84,7 +84,7 @@ module abt_hold_release
   // Due test, wrap-safe over the key range
   assign due_difference = sorter_head_key - time_due_key;
   assign head_due = list_force_due | due_difference[KeyW-1];
-  assign walk_difference = sorter_head_key[KeyW-1:8] - list_walk_slot;
+  assign walk_difference = sorter_head_key[KeyW-1:KeyW-AbsW] - list_walk_slot;
   assign head_clear_of_walk = !list_walk_active | walk_difference[AbsW-1];
   assign out_room = (out_count + OutCountW'(read_valid_q1)) < OutCountW'(OutDepth);
   assign sorter_pop = enable & sorter_head_valid & head_due & head_clear_of_walk & out_room &
