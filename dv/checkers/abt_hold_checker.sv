@@ -5,6 +5,7 @@ module abt_hold_checker
     parameter int unsigned NumSlots = Slots,
     parameter int unsigned NumSorterEntries = SorterEntries,
     parameter int unsigned NumCells = Cells,
+    parameter int unsigned SlotWidthNs = SlotNs,
     parameter int unsigned KeyW = 22,
     parameter int unsigned DepartureBound = 12
 ) (
@@ -30,9 +31,15 @@ module abt_hold_checker
     input logic                             sorter_insert_valid,
     input logic                             sorter_has_room,
     input logic                             sorter_pop,
+    input logic [                 KeyW-1:0] sorter_head_key,
     input logic [     NumSorterEntries-1:0] sorter_valid,
     input logic [NumSorterEntries*KeyW-1:0] sorter_keys,
     input logic                             list_walk_active,
+    input logic                             list_insert,
+    input logic [     $clog2(NumCells)-1:0] list_insert_head,
+    input logic [                 KeyW-1:0] list_insert_key,
+    input logic                             walk_insert,
+    input logic [     $clog2(NumCells)-1:0] walk_insert_head,
     input logic                             list_flush,
     input logic                             list_giant,
     input logic                             list_admit_op,
@@ -56,11 +63,13 @@ module abt_hold_checker
     input logic [                     79:0] offset_current
 );
 
-  localparam logic [79:0] LeadTime = {64'd128, 16'd0};
+  localparam logic [79:0] LeadTime = {64'(SlotWidthNs / 2), 16'd0};
   localparam int unsigned PtrW = $clog2(NumCells);
 
   logic [NumCells-1:0] held_q;
   logic [         7:0] waiting_q;
+  logic [NumCells-1:0] listed_q;
+  logic [    KeyW-1:0] listed_key_q[NumCells];
 
   function automatic logic earlier(logic [79:0] a, logic [79:0] b);
     logic [79:0] difference;
@@ -82,7 +91,7 @@ module abt_hold_checker
   a_cfg_horizon :
   assert property (@(posedge clk) disable iff (!rst_n)
     init_done |-> ((64'(csr_hold_cfg.max_hold) + 64'(csr_hold_cfg.late_tolerance)) <=
-                   64'(NumSlots - 2) * 64'd256));
+                   64'(NumSlots - 2) * 64'(SlotWidthNs)));
 
   // Exactly once: a frame accepted from seq leaves once, to egate or to bufm
   always_ff @(posedge clk or negedge rst_n) begin
@@ -165,6 +174,33 @@ module abt_hold_checker
   a_sorter_room :
   assert property (@(posedge clk) disable iff (!rst_n) sorter_insert_valid |-> sorter_has_room);
 
+  // Release in S order: the head that leaves is not after any frame still
+  // waiting in a slot list
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      listed_q <= '0;
+    end else begin
+      if (list_insert) listed_q[list_insert_head] <= 1'b1;
+      if (walk_insert) listed_q[walk_insert_head] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (list_insert) listed_key_q[list_insert_head] <= list_insert_key;
+  end
+
+  function automatic logic listed_before(logic [KeyW-1:0] key);
+    for (int i = 0; i < NumCells; i++) begin
+      if (listed_q[i] && key_after(key, listed_key_q[i])) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  a_release_order :
+  assert property (@(posedge clk) disable iff (!rst_n) sorter_pop |-> !listed_before(
+      sorter_head_key
+  ));
+
   a_sorter_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) sorter_pop |-> sorter_valid[0]);
 
@@ -224,6 +260,8 @@ endmodule
 bind abt_hold abt_hold_checker #(
     .NumSlots        (NumSlots),
     .NumSorterEntries(NumSorterEntries),
+    .NumCells        (NumCells),
+    .SlotWidthNs     (SlotWidthNs),
     .KeyW            (KeyW)
 ) u_abt_hold_checker (
     .clk(clk),
@@ -246,9 +284,16 @@ bind abt_hold abt_hold_checker #(
     .sorter_insert_valid(sorter_insert_valid),
     .sorter_has_room(sorter_has_room),
     .sorter_pop(sorter_pop),
+    .sorter_head_key(sorter_head_key),
     .sorter_valid(u_sorter.valid_q),
     .sorter_keys(u_sorter.key_flat),
     .list_walk_active(list_walk_active),
+    .list_insert        (u_list.op_q == 3'd2 && u_list.admit_done && !u_list.admit_overflow &&
+                       !u_list.admit_direct && !u_list.op_drain_q),
+    .list_insert_head(u_list.op_head_q),
+    .list_insert_key(u_list.op_key_q),
+    .walk_insert(u_list.walk_insert),
+    .walk_insert_head(u_list.walk_cell),
     .list_flush(u_list.flush_q),
     .list_giant(u_list.sweep_giant_q),
     .list_admit_op(u_list.op_q == 3'd2),
