@@ -1,25 +1,31 @@
 [tasks]
 bmc
+bmc30
 cover
-prove
+pdr
 
 [options]
 bmc: mode bmc
-bmc: depth 30
+bmc: depth 24
+bmc30: mode bmc
+bmc30: depth 30
 cover: mode cover
 cover: depth 30
-prove: mode prove
-prove: depth 1
+pdr: mode prove
 multiclock off
 
 [engines]
-smtbmc bitwuzla
+bmc: smtbmc bitwuzla
+bmc30: smtbmc bitwuzla
+cover: smtbmc bitwuzla
+pdr: abc pdr
 
 [script]
-read_slang --top abt_bufm_formal abt_pkg.sv abt_bufm_pkg.sv abt_sync_fifo.sv abt_ram_sp_formal.sv abt_bufm_data.sv abt_bufm_freelist.sv abt_bufm_write.sv abt_bufm_admit.sv abt_bufm_free_arb.sv abt_bufm_read.sv abt_bufm_read_beat.sv abt_bufm.sv abt_bufm_formal.sv
+pdr: read_slang --top abt_bufm_formal -G JoinProperties=1 abt_pkg.sv abt_bufm_pkg.sv abt_sync_fifo.sv abt_ram_sp_formal.sv abt_bufm_data.sv abt_bufm_freelist.sv abt_bufm_write.sv abt_bufm_admit.sv abt_bufm_free_arb.sv abt_bufm_read.sv abt_bufm_read_beat.sv abt_bufm.sv abt_bufm_formal.sv
+~pdr: read_slang --top abt_bufm_formal abt_pkg.sv abt_bufm_pkg.sv abt_sync_fifo.sv abt_ram_sp_formal.sv abt_bufm_data.sv abt_bufm_freelist.sv abt_bufm_write.sv abt_bufm_admit.sv abt_bufm_free_arb.sv abt_bufm_read.sv abt_bufm_read_beat.sv abt_bufm.sv abt_bufm_formal.sv
 prep -top abt_bufm_formal
-prove: memory_map
-prove: opt -fast
+pdr: memory_map
+pdr: opt -fast
 
 [files]
 ../../../rtl/abt_pkg.sv

@@ -1,6 +1,7 @@
 // Proof harness and checker of abt_bufm at a small size
 module abt_bufm_formal #(
-    parameter int unsigned NumCells = 16
+    parameter int unsigned NumCells = 16,
+    parameter bit JoinProperties = 1'b0
 ) (
     input logic                                     clk,
     input logic                                     rst_n,
@@ -523,57 +524,68 @@ module abt_bufm_formal #(
     end
   end
 
+  // The pdr task proves one property, the conjunction of all of them, so
+  // that the invariants help each other. Other tasks check them one by one.
+  logic proof_ok;
+
+  `define PROOF_CHECK(condition) \
+  begin \
+    proof_ok &= (condition); \
+    if (!JoinProperties) assert (condition); \
+  end
+
   always_comb begin
+    proof_ok = 1'b1;
     if (started_q && rst_n) begin
       //-- Cell moves: each cell leaves exactly the place it is in
       if (prefetch_grant) begin
-        assert (owner_q[list_head] == OwnList);
-        assert (list_count >= (PtrW + 1)'(2));
+        `PROOF_CHECK(owner_q[list_head] == OwnList);
+        `PROOF_CHECK(list_count >= (PtrW + 1)'(2));
       end
       if (take) begin
-        assert (owner_q[take_cell] == OwnPrefetch);
+        `PROOF_CHECK(owner_q[take_cell] == OwnPrefetch);
       end
       if (splice_grant) begin
-        assert (owner_q[splice_req.head[PtrW-1:0]] == OwnFrame);
-        assert (chain_q[splice_req.head[PtrW-1:0]] == splice_req.head[PtrW-1:0]);
-        assert (owner_q[splice_req.tail[PtrW-1:0]] == OwnFrame);
-        assert (chain_q[splice_req.tail[PtrW-1:0]] == splice_req.head[PtrW-1:0]);
-        assert ((CellW + 1)'(size_q[splice_req.head[PtrW-1:0]]) == splice_req.cells);
+        `PROOF_CHECK(owner_q[splice_req.head[PtrW-1:0]] == OwnFrame);
+        `PROOF_CHECK(chain_q[splice_req.head[PtrW-1:0]] == splice_req.head[PtrW-1:0]);
+        `PROOF_CHECK(owner_q[splice_req.tail[PtrW-1:0]] == OwnFrame);
+        `PROOF_CHECK(chain_q[splice_req.tail[PtrW-1:0]] == splice_req.head[PtrW-1:0]);
+        `PROOF_CHECK((CellW + 1)'(size_q[splice_req.head[PtrW-1:0]]) == splice_req.cells);
       end
 
       //-- Conservation: the design's counts match the cells in each place
-      assert (32'(list_count) == owned_list);
-      assert (32'(u_dut.u_freelist.fifo_count) == owned_prefetch);
-      assert (32'(bufm_csr_free_cells) == owned_list + owned_prefetch);
+      `PROOF_CHECK(32'(list_count) == owned_list);
+      `PROOF_CHECK(32'(u_dut.u_freelist.fifo_count) == owned_prefetch);
+      `PROOF_CHECK(32'(bufm_csr_free_cells) == owned_list + owned_prefetch);
 
       //-- Free list in RAM, in order from head to tail
       if (init_busy) begin
         for (int c = 0; c < NumCells; c++) begin
-          assert (owner_q[c] == OwnList);
-          assert (lpos_q[c] == PosW'(c));
+          `PROOF_CHECK(owner_q[c] == OwnList);
+          `PROOF_CHECK(lpos_q[c] == PosW'(c));
           if (PtrW'(c) < init_index) begin
-            assert (link[c] == PtrW'(c + 1));
+            `PROOF_CHECK(link[c] == PtrW'(c + 1));
           end
         end
-        assert (list_head == '0);
-        assert (list_tail == PtrW'(NumCells - 1));
-        assert (!prefetch_pending);
+        `PROOF_CHECK(list_head == '0);
+        `PROOF_CHECK(list_tail == PtrW'(NumCells - 1));
+        `PROOF_CHECK(!prefetch_pending);
       end else begin
-        assert (owner_q[list_tail] == OwnList);
-        assert (lpos_q[list_tail] == PosW'(list_count) - 1'b1);
+        `PROOF_CHECK(owner_q[list_tail] == OwnList);
+        `PROOF_CHECK(lpos_q[list_tail] == PosW'(list_count) - 1'b1);
         if (prefetch_pending) begin
-          assert (owner_q[link_rdata] == OwnList);
-          assert (lpos_q[link_rdata] == '0);
+          `PROOF_CHECK(owner_q[link_rdata] == OwnList);
+          `PROOF_CHECK(lpos_q[link_rdata] == '0);
         end else begin
-          assert (owner_q[list_head] == OwnList);
-          assert (lpos_q[list_head] == '0);
+          `PROOF_CHECK(owner_q[list_head] == OwnList);
+          `PROOF_CHECK(lpos_q[list_head] == '0);
         end
         for (int c = 0; c < NumCells; c++) begin
           if (owner_q[c] == OwnList) begin
-            assert (lpos_q[c] < PosW'(list_count));
+            `PROOF_CHECK(lpos_q[c] < PosW'(list_count));
             if (PtrW'(c) != list_tail) begin
-              assert (owner_q[link[c]] == OwnList);
-              assert (lpos_q[link[c]] == lpos_q[c] + 1'b1);
+              `PROOF_CHECK(owner_q[link[c]] == OwnList);
+              `PROOF_CHECK(lpos_q[link[c]] == lpos_q[c] + 1'b1);
             end
           end
         end
@@ -581,78 +593,80 @@ module abt_bufm_formal #(
       for (int c = 0; c < NumCells; c++) begin
         for (int d = c + 1; d < NumCells; d++) begin
           if (owner_q[c] == OwnList && owner_q[d] == OwnList) begin
-            assert (lpos_q[c] != lpos_q[d]);
+            `PROOF_CHECK(lpos_q[c] != lpos_q[d]);
           end
           if (owner_q[c] == OwnFrame && owner_q[d] == OwnFrame && chain_q[c] == chain_q[d]) begin
-            assert (fpos_q[c] != fpos_q[d]);
+            `PROOF_CHECK(fpos_q[c] != fpos_q[d]);
           end
         end
       end
 
       //-- FIFO pointers agree with their fill levels
-      assert (fifo_ok(
-          u_dut.u_freelist.u_prefetch_fifo.wr_ptr_q,
-          u_dut.u_freelist.u_prefetch_fifo.rd_ptr_q,
-          u_dut.u_freelist.u_prefetch_fifo.count_q,
-          4
-      ));
-      assert (fifo_ok(
-          u_dut.u_admit.u_end_fifo.wr_ptr_q,
-          u_dut.u_admit.u_end_fifo.rd_ptr_q,
-          u_dut.u_admit.u_end_fifo.count_q,
-          EndDepth
-      ));
-      assert (fifo_ok(
-          u_dut.u_admit.u_commit_fifo.wr_ptr_q,
-          u_dut.u_admit.u_commit_fifo.rd_ptr_q,
-          u_dut.u_admit.u_commit_fifo.count_q,
-          CommitDepth
-      ));
-      assert (fifo_ok(
-          u_dut.u_admit.u_credit_fifo.wr_ptr_q,
-          u_dut.u_admit.u_credit_fifo.rd_ptr_q,
-          u_dut.u_admit.u_credit_fifo.count_q,
-          2
-      ));
-      assert (fifo_ok(
-          u_dut.u_read.u_req_fifo.wr_ptr_q,
-          u_dut.u_read.u_req_fifo.rd_ptr_q,
-          u_dut.u_read.u_req_fifo.count_q,
-          2
-      ));
-      assert (fifo_ok(
-          u_dut.u_read.u_job_fifo.wr_ptr_q,
-          u_dut.u_read.u_job_fifo.rd_ptr_q,
-          u_dut.u_read.u_job_fifo.count_q,
-          2
-      ));
-      assert (fifo_ok(
-          u_dut.u_read.u_free_fifo.wr_ptr_q,
-          u_dut.u_read.u_free_fifo.rd_ptr_q,
-          u_dut.u_read.u_free_fifo.count_q,
-          2
-      ));
-      assert (fifo_ok(
-          u_dut.u_free_arb.g_port[0].u_port_fifo.wr_ptr_q,
-          u_dut.u_free_arb.g_port[0].u_port_fifo.rd_ptr_q,
-          u_dut.u_free_arb.g_port[0].u_port_fifo.count_q,
-          2
-      ));
-      assert (fifo_ok(
-          u_dut.u_free_arb.g_port[1].u_port_fifo.wr_ptr_q,
-          u_dut.u_free_arb.g_port[1].u_port_fifo.rd_ptr_q,
-          u_dut.u_free_arb.g_port[1].u_port_fifo.count_q,
-          2
-      ));
+      `PROOF_CHECK(fifo_ok(
+                   u_dut.u_freelist.u_prefetch_fifo.wr_ptr_q,
+                   u_dut.u_freelist.u_prefetch_fifo.rd_ptr_q,
+                   u_dut.u_freelist.u_prefetch_fifo.count_q,
+                   4
+                   ));
+      `PROOF_CHECK(fifo_ok(
+                   u_dut.u_admit.u_end_fifo.wr_ptr_q,
+                   u_dut.u_admit.u_end_fifo.rd_ptr_q,
+                   u_dut.u_admit.u_end_fifo.count_q,
+                   EndDepth
+                   ));
+      `PROOF_CHECK(fifo_ok(
+                   u_dut.u_admit.u_commit_fifo.wr_ptr_q,
+                   u_dut.u_admit.u_commit_fifo.rd_ptr_q,
+                   u_dut.u_admit.u_commit_fifo.count_q,
+                   CommitDepth
+                   ));
+      `PROOF_CHECK(fifo_ok(
+                   u_dut.u_admit.u_credit_fifo.wr_ptr_q,
+                   u_dut.u_admit.u_credit_fifo.rd_ptr_q,
+                   u_dut.u_admit.u_credit_fifo.count_q,
+                   2
+                   ));
+      `PROOF_CHECK(fifo_ok(
+                   u_dut.u_read.u_req_fifo.wr_ptr_q,
+                   u_dut.u_read.u_req_fifo.rd_ptr_q,
+                   u_dut.u_read.u_req_fifo.count_q,
+                   2
+                   ));
+      `PROOF_CHECK(fifo_ok(
+                   u_dut.u_read.u_job_fifo.wr_ptr_q,
+                   u_dut.u_read.u_job_fifo.rd_ptr_q,
+                   u_dut.u_read.u_job_fifo.count_q,
+                   2
+                   ));
+      `PROOF_CHECK(fifo_ok(
+                   u_dut.u_read.u_free_fifo.wr_ptr_q,
+                   u_dut.u_read.u_free_fifo.rd_ptr_q,
+                   u_dut.u_read.u_free_fifo.count_q,
+                   2
+                   ));
+      `PROOF_CHECK(fifo_ok(
+                   u_dut.u_free_arb.g_port[0].u_port_fifo.wr_ptr_q,
+                   u_dut.u_free_arb.g_port[0].u_port_fifo.rd_ptr_q,
+                   u_dut.u_free_arb.g_port[0].u_port_fifo.count_q,
+                   2
+                   ));
+      `PROOF_CHECK(fifo_ok(
+                   u_dut.u_free_arb.g_port[1].u_port_fifo.wr_ptr_q,
+                   u_dut.u_free_arb.g_port[1].u_port_fifo.rd_ptr_q,
+                   u_dut.u_free_arb.g_port[1].u_port_fifo.count_q,
+                   2
+                   ));
 
       //-- Prefetch FIFO holds exactly the prefetched cells
       for (int k = 0; k < 4; k++) begin
         if (k < int'(u_dut.u_freelist.fifo_count)) begin
-          assert (owner_q[u_dut.u_freelist.u_prefetch_fifo.mem_q[
+          `PROOF_CHECK(
+              owner_q[u_dut.u_freelist.u_prefetch_fifo.mem_q[
               2'(u_dut.u_freelist.u_prefetch_fifo.rd_ptr_q + 2'(k))]] == OwnPrefetch);
           for (int j = k + 1; j < 4; j++) begin
             if (j < int'(u_dut.u_freelist.fifo_count)) begin
-              assert (u_dut.u_freelist.u_prefetch_fifo.mem_q[
+              `PROOF_CHECK(
+                  u_dut.u_freelist.u_prefetch_fifo.mem_q[
                   2'(u_dut.u_freelist.u_prefetch_fifo.rd_ptr_q + 2'(k))] !=
                   u_dut.u_freelist.u_prefetch_fifo.mem_q[
                   2'(u_dut.u_freelist.u_prefetch_fifo.rd_ptr_q + 2'(j))]);
@@ -663,91 +677,97 @@ module abt_bufm_formal #(
 
       //-- Chains in frames, linked in order
       for (int c = 0; c < NumCells; c++) begin
-        assert (owner_q[c] inside {OwnList, OwnPrefetch, OwnFrame});
+        `PROOF_CHECK(owner_q[c] inside {OwnList, OwnPrefetch, OwnFrame});
         if (size_q[c] != '0) begin
-          assert (owner_q[c] == OwnFrame);
-          assert (chain_q[c] == PtrW'(c));
+          `PROOF_CHECK(owner_q[c] == OwnFrame);
+          `PROOF_CHECK(chain_q[c] == PtrW'(c));
         end
         if (owner_q[c] == OwnFrame) begin
-          assert (owner_q[chain_q[c]] == OwnFrame);
-          assert (chain_q[chain_q[c]] == chain_q[c]);
-          assert (fpos_q[chain_q[c]] == '0);
-          assert (fpos_q[c] < size_q[chain_q[c]]);
+          `PROOF_CHECK(owner_q[chain_q[c]] == OwnFrame);
+          `PROOF_CHECK(chain_q[chain_q[c]] == chain_q[c]);
+          `PROOF_CHECK(fpos_q[chain_q[c]] == '0);
+          `PROOF_CHECK(fpos_q[c] < size_q[chain_q[c]]);
           if (fpos_q[c] + 1'b1 < size_q[chain_q[c]]) begin
-            assert (owner_q[next[c]] == OwnFrame);
-            assert (chain_q[next[c]] == chain_q[c]);
-            assert (fpos_q[next[c]] == fpos_q[c] + 1'b1);
+            `PROOF_CHECK(owner_q[next[c]] == OwnFrame);
+            `PROOF_CHECK(chain_q[next[c]] == chain_q[c]);
+            `PROOF_CHECK(fpos_q[next[c]] == fpos_q[c] + 1'b1);
           end
         end
       end
       if (u_dut.u_write.link_pending_q) begin
-        assert (owner_q[u_dut.u_write.link_cell_q] == OwnFrame);
+        `PROOF_CHECK(owner_q[u_dut.u_write.link_cell_q] == OwnFrame);
       end
 
       //-- The write port's place in the frame agrees with the beats sent
-      assert (beats_q <= 11'd1151);
-      assert (u_dut.u_write.in_frame_q == (beats_q != '0));
+      `PROOF_CHECK(beats_q <= 11'd1151);
+      `PROOF_CHECK(u_dut.u_write.in_frame_q == (beats_q != '0));
       if (u_dut.u_write.in_frame_q) begin
-        assert (u_dut.u_write.pos_q == beats_q[2:0]);
+        `PROOF_CHECK(u_dut.u_write.pos_q == beats_q[2:0]);
         if (u_dut.u_write.nobuf_q) begin
-          assert (u_dut.u_write.cells_q <= 12'((beats_q + 11'd4) >> 3));
+          `PROOF_CHECK(u_dut.u_write.cells_q <= 12'((beats_q + 11'd4) >> 3));
         end else begin
-          assert (u_dut.u_write.cells_q == 12'((beats_q + 11'd4) >> 3));
+          `PROOF_CHECK(u_dut.u_write.cells_q == 12'((beats_q + 11'd4) >> 3));
         end
       end
 
       //-- Committed frames are described by the frame table
       for (int c = 0; c < NumCells; c++) begin
         if (held_q[c]) begin
-          assert (table_desc[c].tail[PtrW-1:0] == held_tail_q[c]);
-          assert (table_desc[c].len == held_len_q[c]);
+          `PROOF_CHECK(table_desc[c].tail[PtrW-1:0] == held_tail_q[c]);
+          `PROOF_CHECK(table_desc[c].len == held_len_q[c]);
         end
       end
       for (int k = 0; k < EndDepth; k++) begin
         end_check = u_dut.u_admit.u_end_fifo.mem_q[2'(u_dut.u_admit.u_end_fifo.rd_ptr_q+2'(k))];
         if (k < int'(u_dut.u_admit.u_end_fifo.count_q) && end_check.kind == EndCommit) begin
-          assert (end_check.cells == abt_cells(end_check.desc.len));
-          assert (table_desc[end_check.desc.head[PtrW-1:0]].tail == end_check.desc.tail);
-          assert (table_desc[end_check.desc.head[PtrW-1:0]].len == end_check.desc.len);
+          `PROOF_CHECK(end_check.cells == abt_cells(end_check.desc.len));
+          `PROOF_CHECK(table_desc[end_check.desc.head[PtrW-1:0]].tail == end_check.desc.tail);
+          `PROOF_CHECK(table_desc[end_check.desc.head[PtrW-1:0]].len == end_check.desc.len);
         end
       end
       if (u_dut.u_admit.apply_q && u_dut.u_admit.apply_action_q == 2'd0) begin
         end_check = u_dut.u_admit.apply_event_q;
-        assert (end_check.cells == abt_cells(end_check.desc.len));
-        assert (table_desc[end_check.desc.head[PtrW-1:0]].tail == end_check.desc.tail);
-        assert (table_desc[end_check.desc.head[PtrW-1:0]].len == end_check.desc.len);
+        `PROOF_CHECK(end_check.cells == abt_cells(end_check.desc.len));
+        `PROOF_CHECK(table_desc[end_check.desc.head[PtrW-1:0]].tail == end_check.desc.tail);
+        `PROOF_CHECK(table_desc[end_check.desc.head[PtrW-1:0]].len == end_check.desc.len);
       end
       for (int k = 0; k < CommitDepth; k++) begin
         desc_check = u_dut.u_admit.u_commit_fifo.mem_q[
             2'(u_dut.u_admit.u_commit_fifo.rd_ptr_q + 2'(k))];
         if (k < int'(u_dut.u_admit.u_commit_fifo.count_q)) begin
-          assert (table_desc[desc_check.head[PtrW-1:0]].tail == desc_check.tail);
-          assert (table_desc[desc_check.head[PtrW-1:0]].len == desc_check.len);
+          `PROOF_CHECK(table_desc[desc_check.head[PtrW-1:0]].tail == desc_check.tail);
+          `PROOF_CHECK(table_desc[desc_check.head[PtrW-1:0]].len == desc_check.len);
         end
       end
       if (u_dut.u_read.lookup_q) begin
         desc_check = {CellW'(0), u_dut.u_table_ram.rdata};
-        assert (desc_check.tail == table_desc[u_dut.u_read.lookup_head_q].tail);
-        assert (desc_check.len == table_desc[u_dut.u_read.lookup_head_q].len);
+        `PROOF_CHECK(desc_check.tail == table_desc[u_dut.u_read.lookup_head_q].tail);
+        `PROOF_CHECK(desc_check.len == table_desc[u_dut.u_read.lookup_head_q].len);
       end
 
       //-- Every record names a whole chain, and no two name the same one
       for (int i = 0; i < Records; i++) begin
         if (rec[i].valid) begin
-          assert (owner_q[rec[i].head] == OwnFrame);
-          assert (chain_q[rec[i].head] == rec[i].head);
-          assert (owner_q[rec[i].tail] == OwnFrame);
-          assert (chain_q[rec[i].tail] == rec[i].head);
-          assert ((CellW + 1)'(size_q[rec[i].head]) == rec[i].cells);
-          assert ((CellW + 1)'(fpos_q[rec[i].tail]) + 1'b1 == rec[i].cells);
+          `PROOF_CHECK(owner_q[rec[i].head] == OwnFrame);
+          `PROOF_CHECK(chain_q[rec[i].head] == rec[i].head);
+          `PROOF_CHECK(owner_q[rec[i].tail] == OwnFrame);
+          `PROOF_CHECK(chain_q[rec[i].tail] == rec[i].head);
+          `PROOF_CHECK((CellW + 1)'(size_q[rec[i].head]) == rec[i].cells);
+          `PROOF_CHECK((CellW + 1)'(fpos_q[rec[i].tail]) + 1'b1 == rec[i].cells);
           for (int j = i + 1; j < Records; j++) begin
             if (rec[j].valid) begin
-              assert (rec[i].head != rec[j].head);
+              `PROOF_CHECK(rec[i].head != rec[j].head);
             end
           end
         end
       end
     end
   end
+
+  always_comb begin
+    if (JoinProperties && started_q && rst_n) assert (proof_ok);
+  end
+
+  `undef PROOF_CHECK
 
 endmodule
