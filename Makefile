@@ -7,12 +7,12 @@ TOP_F     := rtl/abt_top.f
 SIM_F     := rtl/abt_top_sim.f
 BUILD     := build
 
-.PHONY: all ci lint test test-long elab formal model synth mutants clean
+.PHONY: all ci lint test test-long elab formal formal-long model synth mutants clean
 
 all: ci
 
 # What CI runs
-ci: lint test elab
+ci: lint test elab formal
 
 lint:
 	@mkdir -p $(BUILD)/lint
@@ -32,6 +32,10 @@ elab:
 
 formal:
 	bash dv/formal/run.sh
+
+# Proof tasks too slow for CI
+formal-long:
+	bash dv/formal/run.sh long
 
 model:
 	bash dv/model/run.sh
