@@ -326,6 +326,8 @@ class abt_r2e_board;
   longint late_limit_cycles;
   int unsigned gate_window_ns[8];
   int protect_class = -1;
+  longint unsigned protect_sent;
+  longint unsigned stream_refused;
 
   function new(string name, abt_cfg cfg, abt_time_monitor tmon, abt_stream_monitor in_monitor,
                abt_stream_monitor out_monitor, abt_stream_sink out_sink);
@@ -695,6 +697,7 @@ class abt_r2e_board;
       return;
     end
     quota.give(e.tclass, e.cells);
+    if (int'(e.tclass) == protect_class) protect_sent++;
     check_content(e, f);
     if (e.hold) check_release(e, f);
     prev_first_ps = f.first_ps;
@@ -741,6 +744,10 @@ class abt_r2e_board;
       queues[c] = {};
     end
     foreach (held[i]) begin
+      if (held[i].fate == FateMaybe && int'(held[i].tclass) == protect_class && held[i].maybe_drop == DropNoBuffer)
+        abt_log::error($sformatf("%s held uid %0d of scheduled class %0d", name, held[i].uid, protect_class), "sent",
+                       "refused by the quota");
+      if (held[i].fate == FateMaybe && held[i].maybe_drop == DropNoBuffer) stream_refused++;
       if (held[i].fate == FateMaybe) maybe_unseen[held[i].maybe_drop]++;
       else begin
         lost++;
@@ -779,6 +786,9 @@ class abt_r2e_board;
     abt_log::figure($sformatf("%s.max_delay_cycles", name), $sformatf("%0d (limit %0d)", max_late_cycles,
                                                                       late_limit_cycles));
     abt_log::figure($sformatf("%s.max_held_ns", name), $sformatf("%0d (limit %0d)", max_held_ns, cfg.max_hold + SlotNs));
+    // one line for the summing step of sharded runs
+    $display("RELEASE COUNT %s held %0d idle %0d within_2 %0d max_idle_delay %0d max_delay %0d limit %0d", name, released,
+             idle_released, idle_on_time, max_idle_late_cycles, max_late_cycles, late_limit_cycles);
     if (require) begin
       if (idle_released == 0) abt_log::error($sformatf("%s release measurement", name), "frames on an idle port", "none");
       else if (idle_on_time * 1000 < idle_released * 999)

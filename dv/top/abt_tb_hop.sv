@@ -62,6 +62,8 @@ module abt_tb_hop;
     abt_block_env env[2];
     abt_modem modem[2];
     abt_tests tests;
+    longint unsigned seed = 1;
+    longint unsigned base;
     // Random initial state may leave rst_n low with no falling edge, which an
     // asynchronous reset never sees, so make the edge
     ctl[0].rst_n = 1;
@@ -69,13 +71,16 @@ module abt_tb_hop;
     #1;
     ctl[0].rst_n = 0;
     ctl[1].rst_n = 0;
-    env[0] = new("A", ctl[0], apb[0], s_eth[0], m_radio[0], s_radio[0], m_eth[0], 1);
-    env[1] = new("B", ctl[1], apb[1], s_eth[1], m_radio[1], s_radio[1], m_eth[1], 2);
+    // the test seed moves the models' seeds too, and seed 1 keeps them at 1 to 4
+    void'($value$plusargs("seed=%d", seed));
+    base = (seed - 1) * 4;
+    env[0] = new("A", ctl[0], apb[0], s_eth[0], m_radio[0], s_radio[0], m_eth[0], base + 1);
+    env[1] = new("B", ctl[1], apb[1], s_eth[1], m_radio[1], s_radio[1], m_eth[1], base + 2);
     tests = new(ctl[0]);
     tests.add_env(env[0]);
     tests.add_env(env[1]);
-    modem[0] = new("modem A-B", env[0].radio_out_monitor, env[0].radio_sink, env[1].radio_source, 3);
-    modem[1] = new("modem B-A", env[1].radio_out_monitor, env[1].radio_sink, env[0].radio_source, 4);
+    modem[0] = new("modem A-B", env[0].radio_out_monitor, env[0].radio_sink, env[1].radio_source, base + 3);
+    modem[1] = new("modem B-A", env[1].radio_out_monitor, env[1].radio_sink, env[0].radio_source, base + 4);
     tests.add_modem(modem[0]);
     tests.add_modem(modem[1]);
     tests.main();
