@@ -246,9 +246,11 @@ class abt_block_env;
       abt_log::check(extra_total == maybe_total, $sformatf("%s %s R2E drops of frames the model left open", name, when),
                      $sformatf("%0d", maybe_total), $sformatf("%0d", extra_total));
     end
+    // A held frame that bufm refused never reaches seq, so its number may count as a gap
     apb.read(RegSeqGap, value);
-    abt_log::check(value == r2e.seq.gaps, $sformatf("%s %s SEQ_GAP", name, when), $sformatf("%0d", r2e.seq.gaps),
-                   $sformatf("%0d", value));
+    abt_log::check(value >= r2e.seq.gaps && value <= r2e.seq.gaps + r2e.stream_refused, $sformatf("%s %s SEQ_GAP", name, when),
+                   r2e.stream_refused == 0 ? $sformatf("%0d", r2e.seq.gaps) :
+                   $sformatf("%0d to %0d", r2e.seq.gaps, r2e.seq.gaps + r2e.stream_refused), $sformatf("%0d", value));
     apb.read(RegSeqResync, value);
     abt_log::check(value == r2e.seq.resyncs, $sformatf("%s %s SEQ_RESYNC", name, when),
                    $sformatf("%0d", r2e.seq.resyncs), $sformatf("%0d", value));

@@ -286,7 +286,7 @@ class abt_hold_model;
     if (tmon.sched_offset != last_offset) begin
       if (!raised_since_step && records.size() > 0) begin
         records[$].retire_offset = tmon.sched_offset;
-      end else if (any_admitted) begin
+      end else if (raised_since_step) begin
         abt_offset_record r;
         r = new();
         r.boundary = highest_release;
@@ -340,6 +340,7 @@ class abt_hold_model;
     any_admitted = 1;
 
     if (floor != null && abt_time_diff(release_time, floor.boundary) <= 0) begin
+      abt_cover::hit("hold_floor_drop");
       drop = DropLate;
       return FateDrop;
     end

@@ -11,4 +11,5 @@ package abt_tb_pkg;
   `include "abt_tb_board.svh"
   `include "abt_tb_env.svh"
   `include "abt_tb_tests.svh"
+  `include "abt_tb_tests_closure.svh"
 endpackage

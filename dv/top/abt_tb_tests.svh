@@ -314,6 +314,8 @@ class abt_tests;
       "hop_line_rate_small": test_hop_line_rate(1);
       "hop_time_changes": test_hop_time_changes();
       "hop_gptp": test_hop_gptp();
+      "hop_sched_reserve": test_hop_sched_reserve();
+      "hold_floor_record": test_hold_floor_record();
       default: abt_log::error("plusarg +test", "a known test name", name == "" ? "none" : name);
     endcase
     finish();
@@ -321,4 +323,9 @@ class abt_tests;
 
   `include "abt_tb_tests_one.svh"
   `include "abt_tb_tests_hop.svh"
+
+  extern task test_hop_sched_reserve();
+  extern task test_hold_floor_record();
+  extern task send_held(int count, longint low_ns, longint high_ns);
+  extern task backward_step(abt_block_env env);
 endclass
