@@ -7,7 +7,7 @@ TOP_F     := rtl/abt_top.f
 SIM_F     := rtl/abt_top_sim.f
 BUILD     := build
 
-.PHONY: all ci lint test test-long elab formal model synth mutants clean
+.PHONY: all ci lint test test-long test-long-hop elab formal model synth mutants clean
 
 all: ci
 
@@ -23,8 +23,14 @@ test:
 	python3 dv/run_tests.py --list $(sort $(wildcard dv/unit/*/tests.list dv/integ/tests.list dv/top/tests.list))
 
 # Full-length runs of the use cases, outside CI
-test-long:
+test-long: test-long-hop
 	python3 dv/run_tests.py --list dv/top/long/tests.list --timeout 14400
+
+# Use case 1 at full size: 8 shards of fixed seeds, SHARD_JOBS at once, counts summed
+SHARD_JOBS ?= 4
+test-long-hop:
+	python3 dv/run_shards.py --shards 8 --jobs $(SHARD_JOBS) --frames 112000 --min-idle 100000 -- \
+	  +sched_mbps=4000 +len_max=512 +max_cycles=20000000
 
 elab:
 	@mkdir -p $(BUILD)/elab
