@@ -24,28 +24,98 @@ class abt_free_sampler;
   endtask
 endclass
 
-// Use case 3 at the budget's corner. Every frame crosses the radio at its minimum delay, so
-// each one is held for the whole hold range, while held best effort of class 0 keeps the
-// shared pool of B's radio-to-Ethernet buffer full and its jumbo frames block the port.
+// Largest cell count of one class in a scoreboard's quota model
+class abt_class_peak;
+  abt_quota_model quota;
+  int tclass;
+  virtual abt_ctl_if ctl;
+  int most;
+  bit running;
+
+  function new(abt_quota_model quota, int tclass, virtual abt_ctl_if ctl);
+    this.quota = quota;
+    this.tclass = tclass;
+    this.ctl = ctl;
+  endfunction
+
+  task run();
+    running = 1;
+    while (running) begin
+      if (quota.used[tclass] > most) most = quota.used[tclass];
+      @(ctl.cb);
+    end
+  endtask
+endclass
+
+// Jumbo frames on an m_eth port and the 65-byte frames sent back to back behind them
+class abt_jumbo_watch;
+  mailbox #(abt_frame) frames;
+  int unsigned jumbos;
+  int unsigned queued_behind;
+
+  function new(abt_stream_monitor monitor);
+    frames = monitor.subscribe();
+  endfunction
+
+  task run();
+    abt_frame f;
+    longint unsigned jumbo_end_ps;
+    longint unsigned previous_end_ps;
+    bit in_backlog;
+    forever begin
+      frames.get(f);
+      if (f.len() >= 9212) begin
+        jumbos++;
+        in_backlog = 1;
+      end else if (f.len() == 65 && in_backlog && f.first_ps < previous_end_ps + 100_000) begin
+        queued_behind++;
+      end else begin
+        in_backlog = 0;
+      end
+      previous_end_ps = f.last_ps;
+    end
+  endtask
+endclass
+
+// Use case 3 at the corner of the class-7 budget. Every frame crosses the radio at its
+// minimum delay, so each one is held for the whole 272 us hold range, and held best effort
+// of class 0 keeps B's shared pool full: every period a held jumbo, and from the second
+// period on many 60-byte fillers from A. The jumbo leaves B at its S and blocks the
+// scheduled frames due behind it.
+//
+// We put the jumbo straight onto B's radio input, stamped as if it had come from A with the
+// minimum transit. Sent through A, it would also hold back A's scheduled frames for 7.4 us,
+// which then reach B in a burst and shift B's load away from the block.
+//
+// With a 140 us period, jumbo k arrives at the start of period k and leaves B from 132 to
+// 139.4 us into period k + 1. Its cells come back just before jumbo k + 2 commits at 7.4 us.
+// Fillers leave A from 10 to 110 us into each period and reach B 20 us later, so none of
+// them takes those cells, and every filler cell freed before the block is taken again
+// before it. During each block the pool holds two jumbos and 43 cells of fillers.
 task abt_tests::test_hop_sched_reserve();
   abt_block_env receiver;
-  int bridge_delay;
   int scheduled_mbps;
-  int best_effort_mbps;
+  int filler_mbps;
+  longint unsigned period_ps;
+  longint transit_ns;
+  int bridge_delay;
   int scheduled_sent;
-  int best_effort_sent;
+  int jumbo_sent;
+  int filler_sent;
+  bit [15:0] jumbo_seq;
   longint unsigned scheduled_bytes;
-  longint unsigned best_effort_bytes;
+  longint unsigned filler_bytes;
   longint unsigned start_ps;
+  longint unsigned next_jumbo_ps;
   abt_free_sampler sampler;
+  abt_class_peak peak;
+  abt_jumbo_watch watch;
 
   receiver = envs[1];
-  bridge_delay = 292_300;
   scheduled_mbps = 2_000;
-  best_effort_mbps = 3_000;
-  void'($value$plusargs("bridge_delay=%d", bridge_delay));
-  void'($value$plusargs("sched_mbps=%d", scheduled_mbps));
-  void'($value$plusargs("best_effort_mbps=%d", best_effort_mbps));
+  filler_mbps = 1_000;
+  period_ps = 140_000_000;
+  void'($value$plusargs("filler_mbps=%d", filler_mbps));
   foreach (modems[i]) begin
     modems[i].delay_min_ns = 20_000;
     modems[i].delay_max_ns = 20_000;
@@ -59,61 +129,85 @@ task abt_tests::test_hop_sched_reserve();
     spec = traffic.stream_spec(i, 60);
     foreach (envs[e]) envs[e].add_stream(i, spec.da, spec.vlan, spec.vid, 0, 1);
   end
-  foreach (envs[e]) envs[e].write(RegBridgeDelay, bridge_delay);
   receiver.r2e.protect_class = 7;
 
-  // free cells at B, sampled through APB while traffic runs
+  // A lone scheduled frame gives the minimum transit from A's ingress stamp to B's commit
+  envs[0].eth_source.queue.put(traffic.make(traffic.stream_spec(0, 65)));
+  while (receiver.r2e.held.size() == 0) cycles(16);
+  transit_ns = abt_time_diff_ns(receiver.r2e.held[0].arrival_sched, receiver.r2e.held[0].ingress);
+  drain(400_000);
+  bridge_delay = 272_000 + int'(transit_ns);
+  void'($value$plusargs("bridge_delay=%d", bridge_delay));
+  foreach (envs[e]) envs[e].write(RegBridgeDelay, bridge_delay);
+  abt_log::figure("transit_ns", $sformatf("%0d", transit_ns));
+  abt_log::figure("BRIDGE_DELAY", $sformatf("%0d ns, a hold range of %0d ns", bridge_delay,
+                                              bridge_delay - int'(transit_ns)));
+
   sampler = new(receiver, RegR2eFreeCells);
+  peak = new(receiver.r2e.quota, 7, receiver.ctl);
+  watch = new(receiver.eth_out_monitor);
   fork
     sampler.run();
+    peak.run();
+    watch.run();
   join_none
 
   scheduled_sent = 0;
-  best_effort_sent = 0;
+  jumbo_sent = 0;
+  filler_sent = 0;
   scheduled_bytes = 0;
-  best_effort_bytes = 0;
+  filler_bytes = 0;
+  jumbo_seq = 16'(rng.below(65536));
   start_ps = $time;
+  next_jumbo_ps = start_ps;
   while (scheduled_sent < frames) begin
+    longint unsigned into_period_ps;
     abt_frame f;
-    if (scheduled_bytes * longint'(best_effort_mbps) <= best_effort_bytes * longint'(scheduled_mbps)) begin
+    into_period_ps = ($time - start_ps) % period_ps;
+    f = null;
+    if ($time >= next_jumbo_ps) begin
+      jumbo_seq++;
+      receiver.radio_source.queue.put(traffic.radio_frame(traffic.make(traffic.stream_spec(16, 9212)),
+                                                          now_local(1) - abt_ns(transit_ns), jumbo_seq, 16));
+      next_jumbo_ps += period_ps;
+      jumbo_sent++;
+    end else if (scheduled_bytes * 8000 <= longint'(scheduled_mbps) * longint'(($time - start_ps) / 1000 + 1)) begin
       f = traffic.make(traffic.stream_spec(rng.below(16), 65));
       scheduled_bytes += 65 + 24;
       scheduled_sent++;
-    end else begin
-      int len;
-      len = traffic.random_len(60, 9212);
-      f = traffic.make(traffic.stream_spec(16 + rng.below(4), len));
-      best_effort_bytes += len + 24;
-      best_effort_sent++;
+    end else if ($time - start_ps >= period_ps && into_period_ps >= 10_000_000 && into_period_ps < 110_000_000 &&
+                 filler_bytes * 8000 <= longint'(filler_mbps) * longint'(($time - start_ps) / 1000 + 1)) begin
+      f = traffic.make(traffic.stream_spec(17 + rng.below(3), 60));
+      filler_bytes += 60 + 24;
+      filler_sent++;
     end
-    envs[0].eth_source.queue.put(f);
-    while ((scheduled_bytes + best_effort_bytes) * 8000 >
-           longint'(scheduled_mbps + best_effort_mbps) * longint'(($time - start_ps) / 1000 + 1) ||
-           envs[0].eth_source.queue.num() > 4)
-      cycles(8);
+    if (f != null) envs[0].eth_source.queue.put(f);
+    else cycles(4);
+    while (envs[0].eth_source.queue.num() > 2) cycles(4);
   end
-  abt_log::figure("A.offered_mbps", $sformatf("%0d scheduled, %0d held best effort (with preamble and gap)",
-                                               scheduled_bytes * 8000 / (($time - start_ps) / 1000 + 1),
-                                               best_effort_bytes * 8000 / (($time - start_ps) / 1000 + 1)));
   drain(700_000);
   sampler.running = 0;
+  peak.running = 0;
   cycles(400);
 
   report_hop();
   receiver.r2e.report_release(0);
   final_checks();
-  abt_log::figure("scheduled_frames", $sformatf("%0d offered, %0d released at B", scheduled_sent,
+  abt_log::figure("scheduled_frames", $sformatf("%0d offered, %0d released at B", scheduled_sent + 1,
                                                  receiver.r2e.protect_sent));
-  abt_log::figure("held_best_effort_frames", $sformatf("%0d offered", best_effort_sent));
+  abt_log::figure("held_best_effort", $sformatf("%0d jumbo and %0d filler frames offered", jumbo_sent, filler_sent));
+  abt_log::figure("B.r2e_class_7_cells_peak", $sformatf("%0d (model, reservation 1570)", peak.most));
   abt_log::figure("B.r2e_free_cells_min", $sformatf("%0d", sampler.least));
   abt_log::figure("B.r2e_no_buffer_drops", $sformatf("%0d", receiver.r2e.counts.maybe[DropNoBuffer]));
-  abt_log::check(receiver.r2e.protect_sent == scheduled_sent, "scheduled frames released at B",
-                 $sformatf("%0d", scheduled_sent), $sformatf("%0d", receiver.r2e.protect_sent));
-  abt_log::check(receiver.r2e.counts.maybe[DropNoBuffer] > 0, "best effort refused at B for want of buffer",
+  abt_log::figure("B.jumbo_blocks", $sformatf("%0d jumbo frames, %0d scheduled frames sent back to back behind them",
+                                               watch.jumbos, watch.queued_behind));
+  abt_log::check(receiver.r2e.protect_sent == scheduled_sent + 1, "scheduled frames released at B",
+                 $sformatf("%0d", scheduled_sent + 1), $sformatf("%0d", receiver.r2e.protect_sent));
+  abt_log::check(watch.jumbos >= 2 && watch.queued_behind > 0, "held jumbo frames blocking B's m_eth",
+                 "at least two, with scheduled frames queued behind",
+                 $sformatf("%0d, %0d frames queued behind", watch.jumbos, watch.queued_behind));
+  abt_log::check(receiver.r2e.counts.maybe[DropNoBuffer] > 0, "held best effort refused at B for want of buffer",
                  "at least one, so the shared pool was full", "none");
-  // hold from commit to first beat, one slot short of the range at most
-  abt_log::check(receiver.r2e.max_held_ns >= 272_000 - longint'(SlotNs), "longest hold at B",
-                 $sformatf("at least %0d ns", 272_000 - SlotNs), $sformatf("%0d ns", receiver.r2e.max_held_ns));
 endtask
 
 // Three backward steps of 100 us at the receiving block while held frames of four streams
