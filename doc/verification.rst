@@ -26,8 +26,9 @@ There are two testbench tops that share one package (``dv/top``):
        each direction. Both ends load the same time in the same cycle.
 
 A test is chosen with ``+test=NAME``. ``+frames=N`` sizes the stimulus,
-``+seed=S`` changes the stimulus seed and ``+max_cycles=N`` sets the
-watchdog, which fails the test when it expires. Every generator draws from
+``+seed=S`` changes the stimulus seed (in ``abt_tb_hop`` also the seeds of
+the MAC and modem models) and ``+max_cycles=N`` sets the watchdog, which
+fails the test when it expires. Every generator draws from
 its own seeded xorshift generator, so a run repeats exactly.
 
 After the start-up load of the time the tests wait 25 us before traffic,
@@ -191,6 +192,17 @@ Tests
        class-7 reservation and no drop rule applies to them, so every one
        must be held and released, and no queue may overflow.
      - release figures
+   * - hold_floor_record
+     - Three -100 us steps with held frames of four streams arriving
+       between them, each raising the largest R, so that the third step
+       finds two records live and turns the oldest into the floor. Frames
+       follow with R below the floor (dropped as late), under the two
+       records and at the new offset. After the floor has retired, frames
+       at or below the oldest record's boundary, sent between its
+       boundary plus its own offset and its retire time, must still be
+       late. Release times and order per stream are checked against the
+       model's offset(R).
+     - floor drops, late frames under the oldest record
    * - hop_constant_delay
      - Use case 1 through the modem with bursts, duplicates, truncation,
        modem errors and rate changes.
@@ -215,11 +227,31 @@ Tests
      - Use case 5 across the hop, residence time from A's ingress stamp to
        B's egress, checked by the model and by tshark.
      - Sync frames checked
+   * - hop_sched_reserve
+     - The class-7 budget of the radio-to-Ethernet buffer. The modems
+       have a fixed 20 us delay and BRIDGE_DELAY is set from the measured
+       transit of a lone frame, so every frame is held for 272 us. A
+       sends 2 Gb/s of 65-byte scheduled frames, and on held best-effort
+       streams of class 0 a 9,212-byte frame every 140 us and 60-byte
+       fillers between 30 and 130 us into each period. Each jumbo leaves
+       B at its S and blocks the port while the shared pool holds two
+       jumbos and 43 filler cells. No scheduled frame may be refused.
+     - class-7 cells (model), least free cells, refusals
 
 The CI list is ``dv/top/tests.list``. ``dv/top/long/tests.list`` holds the
-full-size runs. For use case 1 it sends 110,000 scheduled frames of 60 to
-512 bytes at 3 Gb/s and fails unless at least 100,000 of them were measured
-on an idle port (``+min_idle``).
+longer runs of the line-rate tests and of hop_sched_reserve.
+
+Use case 1 runs at full size with ``make test-long-hop``.
+``dv/run_shards.py`` builds the hop testbench with ``-O3`` and runs
+hop_constant_delay as eight shards of seeds 101 to 108, each with 14,000
+frames of 60 to 512 bytes at 4 Gb/s. ``--jobs`` sets how many shards run at
+once (``SHARD_JOBS``, 4 by default), and ``--jobs 1`` runs them one after
+another. Each shard makes every check of the CI test. The summing step then
+adds the shards' release counts and fails when a shard is missing, crashed,
+timed out or printed no count line, when fewer than 100,000 frames were
+measured on an idle port, when fewer than 99.9% of them started within 2
+cycles, or when a delay exceeds the limit. It prints the misses of every
+shard.
 
 Release measurement
 -------------------

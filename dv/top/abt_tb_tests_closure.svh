@@ -243,13 +243,36 @@ task abt_tests::test_hold_floor_record();
   abt_log::figure("floor_drops", $sformatf("%0d", floor_hits));
   abt_log::check(floor_hits > 0, "frames dropped at or below the floor", "at least one", "none");
 
-  // the same spread once the floor has retired, then once every record has
+  // the same spread once the floor has retired
   if (hold.floor != null) begin
     floor_end = hold.floor.boundary + hold.floor.retire_offset + abt_ns(longint'(env.cfg.late_tolerance) + 2_000);
     while (abt_time_diff(env.tmon.sched(now_local()), floor_end) < 0) cycles(256);
   end
   send_held(per_phase, -5_000, 100_000);
   abt_log::check(hold.floor == null, "model floor after its retire time", "retired", "still set");
+
+  // The oldest record retires at its boundary plus the next newer offset plus the tolerance.
+  // Between that and its boundary plus its own offset plus the tolerance, R at or below the
+  // boundary is still late, and a record retired by its own offset would release it.
+  if (hold.records.size() == 2) begin
+    abt_offset_record oldest;
+    abt_tb_time_t probe_from;
+    longint unsigned late_before;
+    oldest = hold.records[0];
+    probe_from = oldest.boundary + oldest.offset + abt_ns(longint'(env.cfg.late_tolerance) + 40_000);
+    while (abt_time_diff(env.tmon.sched(now_local()), probe_from) < 0) cycles(256);
+    late_before = env.r2e.counts.exact[DropLate];
+    send_held(per_phase, abt_time_diff_ns(oldest.boundary, sender_time()) - 20_000,
+              abt_time_diff_ns(hold.records[1].boundary, sender_time()));
+    abt_log::check(abt_time_diff(env.tmon.sched(now_local()), oldest.boundary + oldest.retire_offset +
+                                 abt_ns(longint'(env.cfg.late_tolerance))) < 0,
+                   "probe of the oldest record", "done before it retires", "too late");
+    abt_log::figure("late_under_oldest_record", $sformatf("%0d", env.r2e.counts.exact[DropLate] - late_before));
+    abt_log::check(env.r2e.counts.exact[DropLate] > late_before, "frames late under the oldest live record",
+                   "at least one", "none");
+  end else abt_log::error("model records after the floor retired", "2", $sformatf("%0d", hold.records.size()));
+
+  // and once every record has
   if (hold.records.size() > 0) begin
     floor_end = hold.records[$].boundary + hold.records[$].retire_offset +
                 abt_ns(longint'(env.cfg.late_tolerance) + 2_000);
