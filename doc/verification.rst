@@ -329,6 +329,24 @@ tests are hop_constant_delay (264 s) and hop_time_changes (216 s).
      - pass
      - two backward and two forward steps seen, largest hold 335,318 ns
        (limit 400,256 ns), 212 Sync values equal across the hop
+   * - hold_floor_record
+     - pass
+     - 36 frames dropped at the floor, 15 frames late under the oldest
+       live record, 325 releases on an idle port, all within 1 cycle
+   * - hop_sched_reserve
+     - pass
+     - 2,001 scheduled frames, all released. Class 7 held up to 1,570
+       cells (the model's bound, equal to the reservation). 912 held
+       best-effort frames refused, at least 151 free cells, six jumbo
+       blocks with 131 scheduled frames queued behind them, largest
+       release delay 2,632 cycles
+
+hold_floor_record and hop_sched_reserve were run alone
+(``python3 dv/run_tests.py --list dv/top/tests.list --only NAME``). Run
+against two altered copies of the hold model, one without the floor and
+one that retires a record at its boundary plus its own offset,
+hold_floor_record fails on frames that the block dropped as late and the
+altered model expected on ``m_eth``.
 
 Stimulus files
 --------------
