@@ -231,11 +231,15 @@ Tests
      - The class-7 budget of the radio-to-Ethernet buffer. The modems
        have a fixed 20 us delay and BRIDGE_DELAY is set from the measured
        transit of a lone frame, so every frame is held for 272 us. A
-       sends 2 Gb/s of 65-byte scheduled frames, and on held best-effort
-       streams of class 0 a 9,212-byte frame every 140 us and 60-byte
-       fillers between 30 and 130 us into each period. Each jumbo leaves
-       B at its S and blocks the port while the shared pool holds two
-       jumbos and 43 filler cells. No scheduled frame may be refused.
+       sends 2 Gb/s of 65-byte scheduled frames and, from the second
+       140 us period on, 60-byte fillers of held best-effort streams
+       (class 0) from 10 to 110 us into each period. A held 9,212-byte
+       best-effort frame enters B's radio port at the start of every
+       period, stamped as if it had crossed with the minimum transit.
+       Sent through A it would hold A's scheduled frames back, and they
+       would reach B only after its block. Each jumbo leaves B at its S
+       and blocks the port while the shared pool holds two jumbos and 43
+       filler cells. No scheduled frame may be refused.
      - class-7 cells (model), least free cells, refusals
 
 The CI list is ``dv/top/tests.list``. ``dv/top/long/tests.list`` holds the
