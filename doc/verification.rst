@@ -345,6 +345,34 @@ tests are hop_constant_delay (264 s) and hop_time_changes (216 s).
        blocks with 131 scheduled frames queued behind them, largest
        release delay 2,632 cycles
 
+Use case 1 at full size was run with ``make test-long-hop`` (four shards at
+once, 79 minutes on the shared machine):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Scheduled frames sent, in 8 shards
+     - 112,000
+   * - Held frames released, all on an idle port
+     - 111,562
+   * - Started within 2 cycles of S
+     - 111,562 (100%), none later than 1 cycle
+   * - Misses
+     - 0
+   * - Largest delay (limit 2,662 cycles)
+     - 1 cycle
+   * - Largest hold (limit 400,256 ns)
+     - 279,672 ns
+
+The 438 frames that were not released are those the modem truncated or
+flagged. Their 451 copies were dropped (221 modem errors, 92 runts and 138
+trailer CRC errors), and 13 frames still arrived through a good duplicate.
+The other 1,132 duplicates were dropped as duplicates. Every counter
+matched the model in every shard.
+
 hold_floor_record and hop_sched_reserve were run alone
 (``python3 dv/run_tests.py --list dv/top/tests.list --only NAME``). Run
 against two altered copies of the hold model, one without the floor and
