@@ -26,8 +26,9 @@ There are two testbench tops that share one package (``dv/top``):
        each direction. Both ends load the same time in the same cycle.
 
 A test is chosen with ``+test=NAME``. ``+frames=N`` sizes the stimulus,
-``+seed=S`` changes the stimulus seed and ``+max_cycles=N`` sets the
-watchdog, which fails the test when it expires. Every generator draws from
+``+seed=S`` changes the stimulus seed (in ``abt_tb_hop`` also the seeds of
+the MAC and modem models) and ``+max_cycles=N`` sets the watchdog, which
+fails the test when it expires. Every generator draws from
 its own seeded xorshift generator, so a run repeats exactly.
 
 After the start-up load of the time the tests wait 25 us before traffic,
@@ -191,6 +192,17 @@ Tests
        class-7 reservation and no drop rule applies to them, so every one
        must be held and released, and no queue may overflow.
      - release figures
+   * - hold_floor_record
+     - Three -100 us steps with held frames of four streams arriving
+       between them, each raising the largest R, so that the third step
+       finds two records live and turns the oldest into the floor. Frames
+       follow with R below the floor (dropped as late), under the two
+       records and at the new offset. After the floor has retired, frames
+       at or below the oldest record's boundary, sent between its
+       boundary plus its own offset and its retire time, must still be
+       late. Release times and order per stream are checked against the
+       model's offset(R).
+     - floor drops, late frames under the oldest record
    * - hop_constant_delay
      - Use case 1 through the modem with bursts, duplicates, truncation,
        modem errors and rate changes.
@@ -215,11 +227,35 @@ Tests
      - Use case 5 across the hop, residence time from A's ingress stamp to
        B's egress, checked by the model and by tshark.
      - Sync frames checked
+   * - hop_sched_reserve
+     - The class-7 budget of the radio-to-Ethernet buffer. The modems
+       have a fixed 20 us delay and BRIDGE_DELAY is set from the measured
+       transit of a lone frame, so every frame is held for 272 us. A
+       sends 2 Gb/s of 65-byte scheduled frames and, from the second
+       140 us period on, 60-byte fillers of held best-effort streams
+       (class 0) from 10 to 110 us into each period. A held 9,212-byte
+       best-effort frame enters B's radio port at the start of every
+       period, stamped as if it had crossed with the minimum transit.
+       Sent through A it would hold A's scheduled frames back, and they
+       would reach B only after its block. Each jumbo leaves B at its S
+       and blocks the port while the shared pool holds two jumbos and 43
+       filler cells. No scheduled frame may be refused.
+     - class-7 cells (model), least free cells, refusals
 
 The CI list is ``dv/top/tests.list``. ``dv/top/long/tests.list`` holds the
-full-size runs. For use case 1 it sends 110,000 scheduled frames of 60 to
-512 bytes at 3 Gb/s and fails unless at least 100,000 of them were measured
-on an idle port (``+min_idle``).
+longer runs of the line-rate tests and of hop_sched_reserve.
+
+Use case 1 runs at full size with ``make test-long-hop``.
+``dv/run_shards.py`` builds the hop testbench with ``-O3`` and runs
+hop_constant_delay as eight shards of seeds 101 to 108, each with 14,000
+frames of 60 to 512 bytes at 4 Gb/s. ``--jobs`` sets how many shards run at
+once (``SHARD_JOBS``, 4 by default), and ``--jobs 1`` runs them one after
+another. Each shard makes every check of the CI test. The summing step then
+adds the shards' release counts and fails when a shard is missing, crashed,
+timed out or printed no count line, when fewer than 100,000 frames were
+measured on an idle port, when fewer than 99.9% of them started within 2
+cycles, or when a delay exceeds the limit. It prints the misses of every
+shard.
 
 Release measurement
 -------------------
@@ -297,6 +333,52 @@ tests are hop_constant_delay (264 s) and hop_time_changes (216 s).
      - pass
      - two backward and two forward steps seen, largest hold 335,318 ns
        (limit 400,256 ns), 212 Sync values equal across the hop
+   * - hold_floor_record
+     - pass
+     - 36 frames dropped at the floor, 15 frames late under the oldest
+       live record, 325 releases on an idle port, all within 1 cycle
+   * - hop_sched_reserve
+     - pass
+     - 2,001 scheduled frames, all released. Class 7 held up to 1,570
+       cells (the model's bound, equal to the reservation). 912 held
+       best-effort frames refused, at least 151 free cells, six jumbo
+       blocks with 131 scheduled frames queued behind them, largest
+       release delay 2,632 cycles
+
+Use case 1 at full size was run with ``make test-long-hop`` (four shards at
+once, 79 minutes on the shared machine):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Scheduled frames sent, in 8 shards
+     - 112,000
+   * - Held frames released, all on an idle port
+     - 111,562
+   * - Started within 2 cycles of S
+     - 111,562 (100%), none later than 1 cycle
+   * - Misses
+     - 0
+   * - Largest delay (limit 2,662 cycles)
+     - 1 cycle
+   * - Largest hold (limit 400,256 ns)
+     - 279,672 ns
+
+The 438 frames that were not released are those the modem truncated or
+flagged. Their 451 copies were dropped (221 modem errors, 92 runts and 138
+trailer CRC errors), and 13 frames still arrived through a good duplicate.
+The other 1,132 duplicates were dropped as duplicates. Every counter
+matched the model in every shard.
+
+hold_floor_record and hop_sched_reserve were run alone
+(``python3 dv/run_tests.py --list dv/top/tests.list --only NAME``). Run
+against two altered copies of the hold model, one without the floor and
+one that retires a record at its boundary plus its own offset,
+hold_floor_record fails on frames that the block dropped as late and the
+altered model expected on ``m_eth``.
 
 Stimulus files
 --------------
