@@ -215,6 +215,30 @@ Tests
      - Use case 5 across the hop, residence time from A's ingress stamp to
        B's egress, checked by the model and by tshark.
      - Sync frames checked
+   * - gates_switch
+     - A 20 us list from a base in the past, then a switch to a 12 us list
+       on another grid while held frames (class 7) and best effort of
+       every other class flow. 4,000-byte class-1 frames and 9,212-byte
+       class-0 frames fit only the first list. Every frame inside its
+       windows, the switch instant, gate-window drops.
+     - frames checked, the three gate cover points (each must be hit)
+   * - gates_jumbo_switch
+     - A held 9,212-byte class-2 frame due 6 us or 9 us before a switch to
+       a list that closes class 2 at once. Due 6 us before, it must wait
+       and is then dropped (4 us window) or sent in the new list's 14 us
+       window. Due 9 us before, it leaves before the switch.
+     - guard band and drop cover points (must be hit)
+   * - gates_step
+     - A 10.3 us list running through a -100 us and a +100 us step, with
+       best effort queued behind closed gates at each step. A second list
+       is pending across the forward step, which passes its base.
+     - frames left as committed at a step, closed-gate cover point (must
+       be hit)
+   * - hop_gates
+     - Use case 1 traffic with 1 Gb/s scheduled and 2 Gb/s best effort
+       (60 to 9,212 bytes) through the modem, a list at B and a switch to
+       another list in mid-run.
+     - the three gate cover points (each must be hit)
 
 The CI list is ``dv/top/tests.list``. ``dv/top/long/tests.list`` holds the
 full-size runs. For use case 1 it sends 110,000 scheduled frames of 60 to
@@ -251,6 +275,68 @@ order, so it is counted and not failed. The frame counts as in time when
 its last beat came more than 716 ns before the other frame's S, which
 covers 200 cycles from ``s_radio`` to egate and egate's commit up to
 160 ns before S.
+
+Gate windows
+------------
+
+Each end has a gate model that follows the Qbv registers from the APB
+writes it sees (entries of the admin bank, list length, cycle time, base
+time, ENABLE and CHANGE) and local time from ``time_o``. It computes the
+switch instant from the specification (the first cycle start of the new
+list at or after both the base time and T + 4,096 ns) and keeps, for every
+stretch of local time between steps, which list was in force. Every frame
+on ``m_eth`` must start with its class's gate open and leave the wire
+((L + 24) x 0.8 ns after its first beat, at the pace of the MAC model)
+before the gate closes, under whichever list runs at each instant. Until
+the first switch, and while ENABLE is low, every gate is open, so the
+check passes trivially in the tests without a list.
+
+Some instants are known only within a window, and the checker skips the
+frames that touch one. These are the only allowances it makes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Event
+     - Allowance
+   * - APB write of CHANGE or ENABLE
+     - The register path to egate has no stated latency, so T is taken
+       anywhere in the 8 clocks after the write. If that moves the switch
+       instant by a cycle, frames between the two instants are skipped.
+   * - step of local time
+     - Frames on the wire at the step, and frames that start within
+       288 ns after it (the 160 ns lead plus the 128 ns start allowance),
+       may have been committed before it and leave as committed. From
+       then until 79 + 4 x (k + 1) clocks after the step (a step into
+       entry k) only classes whose gate never closes may start.
+   * - step with a change pending
+     - The instant is computed again from local time after the
+       realignment, taken anywhere from the step to 347 clocks after it.
+   * - MAC stalls
+     - After a stall of the MAC model (random or disabled ``tready``)
+       within 4,096 clocks, a frame may end past the close. Only its start
+       is checked then.
+   * - entry shorter than 4 clocks, or an entry write too late for a
+       pending switch's run table
+     - The list is not checked while it is in force.
+
+``wait_gate_switch`` polls QBV_STATUS and requires CHANGE_PENDING to fall
+no earlier than the model's instant and no later than 3 clocks after it.
+
+The gate-window drop is predicted when a frame enters the model. It is
+certain when the list in force (or, with a change pending, also the new
+list) has no window of the frame's class that holds its need plus 32 ns.
+A frame that fits the list in force but not a pending or later requested
+list may be dropped. A frame predicted certain to be dropped must not
+appear on ``m_eth``. The drop counter must lie between the certain drops
+and the certain plus possible ones, as for the other timing-dependent
+reasons.
+
+Held frames of a class whose gate closes in the list in force at S are
+left out of the release figures, because the release target applies to an
+open gate. They are still checked for order, the hold limit and the
+window.
 
 Results
 -------
@@ -316,4 +402,16 @@ The scoreboards count, and the tests print, these events:
 * each class on each path, tagged and untagged Sync, Sync of a held stream,
 * releases on an idle port, behind another frame and after a forward step,
 * sequence gaps and resynchronizations, late releases within tolerance,
-* a reset with a frame open on each port.
+* a reset with a frame open on each port,
+* frames held back by a closed gate (``gate_held_closed``): the gate of
+  the frame's class was closed when it became ready (S for a held frame,
+  556 ns after its last beat on ``s_radio`` for others) and it started
+  later,
+* frames held back by the guard band (``gate_held_guard_band``): the gate
+  was open when the frame became ready but closed within its need
+  ((L + 24) x 0.8 ns + 128 ns), and it started after that close,
+* frames dropped as too long for their class's windows
+  (``gate_window_drop``), counted when such a frame never appears.
+
+The three gate cover points are printed by every test, and the gate tests
+fail when one they name stays at zero.

@@ -299,6 +299,7 @@ class abt_r2e_board;
   longint unsigned arrived_after_later_frame;
   int closing_expected;
   int unsigned maybe_unseen[DropReasons];
+  int unsigned gate_alternatives;
   longint unsigned late_releases;
   longint unsigned late_release_maybe;
   int unsigned stream_maybe;
@@ -324,7 +325,8 @@ class abt_r2e_board;
   int sync_expect_fd;
   int unsigned sync_index;
   longint late_limit_cycles;
-  int unsigned gate_window_ns[8];
+  abt_gate_model gates;
+  longint unsigned gated_released;
   int protect_class = -1;
 
   function new(string name, abt_cfg cfg, abt_time_monitor tmon, abt_stream_monitor in_monitor,
@@ -357,8 +359,8 @@ class abt_r2e_board;
     foreach (quota.used[c]) quota.used[c] = 0;
     counts.clear();
     foreach (maybe_unseen[i]) maybe_unseen[i] = 0;
+    gate_alternatives = 0;
     closing_expected = 1;
-    foreach (gate_window_ns[c]) gate_window_ns[c] = 0;
     late_releases = 0;
     late_release_maybe = 0;
     prev_len = -1;
@@ -402,6 +404,7 @@ class abt_r2e_board;
     e.commit_ps = f.last_ps;
     now = tmon.sched(f.last_local);
     e.arrival_sched = now;
+    e.arrival_local = f.last_local;
     e.fate = FateDrop;
 
     if (f.error) begin
@@ -485,15 +488,45 @@ class abt_r2e_board;
         abt_cover::hit("r2e_late_release");
       end
     end
-    // wire time rounded up, plus the 128 ns start allowance and 32 ns of slack of the guard band
-    if (gate_window_ns[e.tclass] != 0 && ((e.len + 24) * 4 + 4) / 5 + 160 > int'(gate_window_ns[e.tclass])) begin
-      counts.exact[DropGateWindow]++;
-      abt_cover::hit("r2e_drop_DropGateWindow");
-      return;
+    // A frame too long for its class's windows stays queued until it is either seen or,
+    // unseen at the end, counted; gate_drop marks the frames no list can let through
+    if (gates != null) begin
+      bit certain;
+      if (gates.window_fate(e.tclass, e.len, certain) == FateMaybe) gate_may_drop(e, certain);
     end
     if (e.hold) held.push_back(e);
     else queues[e.tclass].push_back(e);
     quota.take(e.tclass, e.cells);
+  endfunction
+
+  function void gate_may_drop(abt_expect e, bit certain);
+    if (e.fate == FateSend) begin
+      e.fate = FateMaybe;
+      e.maybe_drop = DropGateWindow;
+      e.gate_drop = certain;
+    end else if (e.maybe_drop != DropGateWindow) e.gate_maybe = 1;
+  endfunction
+
+  function void unseen(abt_expect e);
+    if (e.maybe_drop == DropGateWindow || e.gate_maybe) abt_cover::hit(GateCoverDrop);
+    if (e.gate_drop) counts.exact[DropGateWindow]++;
+    else maybe_unseen[e.maybe_drop]++;
+    if (e.gate_maybe) gate_alternatives++;
+  endfunction
+
+  // A list that software requested or enabled: queued frames too long for it may now be dropped
+  function void gate_list_changed(abt_gate_list list);
+    abt_expect waiting[$];
+    foreach (queues[c]) foreach (queues[c][i]) waiting.push_back(queues[c][i]);
+    foreach (held[i]) waiting.push_back(held[i]);
+    foreach (waiting[i]) begin
+      abt_expect e;
+      bit fails;
+      e = waiting[i];
+      fails = list != null && abt_gate_model::too_long(list, e.tclass, e.len);
+      if (e.gate_drop && !fails) e.gate_drop = 0;
+      if (fails) gate_may_drop(e, 0);
+    end
   endfunction
 
   function abt_expect take_expect(int unsigned uid, output bit from_held);
@@ -512,7 +545,7 @@ class abt_r2e_board;
           if (c == protect_class && queues[c][0].maybe_drop == DropNoBuffer)
             abt_log::error($sformatf("%s uid %0d of scheduled class %0d", name, queues[c][0].uid, c), "sent",
                            "refused by the quota");
-          maybe_unseen[queues[c][0].maybe_drop]++;
+          unseen(queues[c][0]);
           quota.give(c, queues[c][0].cells);
           void'(queues[c].pop_front());
         end
@@ -568,6 +601,14 @@ class abt_r2e_board;
                      $sformatf("first beat at schedule time %s", abt_time_str(f.first_sched)));
       late_cycles = -1;
     end else late_cycles = late_units / incr_units;
+
+    // The release target holds on an open gate; a class whose gate closes waits for its window
+    if (gates != null && gates.gated_at(e.tclass, e.release_sched, f.first_cycle)) begin
+      gated_released++;
+      abt_cover::hit("release_gated_class");
+      check_order_and_hold(e, f);
+      return;
+    end
 
     release_ps = f.first_ps - longint'((late_units * 1000) >>> 16);
     wire_free_ps = prev_len < 0 ? 0 : prev_first_ps + longint'(prev_len + 24) * out_sink.ps_per_byte();
@@ -695,7 +736,11 @@ class abt_r2e_board;
       return;
     end
     quota.give(e.tclass, e.cells);
+    if (e.gate_drop)
+      abt_log::error($sformatf("%s uid %0d class %0d, %0d bytes", name, e.uid, e.tclass, e.len),
+                     "dropped as too long for every window of its class", "sent");
     check_content(e, f);
+    if (gates != null) gates.check_frame(e, f);
     if (e.hold) check_release(e, f);
     prev_first_ps = f.first_ps;
     prev_last_ps = f.last_ps;
@@ -731,7 +776,7 @@ class abt_r2e_board;
     lost = 0;
     foreach (queues[c]) begin
       foreach (queues[c][i]) begin
-        if (queues[c][i].fate == FateMaybe) maybe_unseen[queues[c][i].maybe_drop]++;
+        if (queues[c][i].fate == FateMaybe) unseen(queues[c][i]);
         else begin
           lost++;
           if (lost <= 10) abt_log::error($sformatf("%s uid %0d class %0d", name, queues[c][i].uid, c), "sent to m_eth",
@@ -741,7 +786,7 @@ class abt_r2e_board;
       queues[c] = {};
     end
     foreach (held[i]) begin
-      if (held[i].fate == FateMaybe) maybe_unseen[held[i].maybe_drop]++;
+      if (held[i].fate == FateMaybe) unseen(held[i]);
       else begin
         lost++;
         if (lost <= 10) abt_log::error($sformatf("%s held uid %0d stream %0d", name, held[i].uid, held[i].stream),
@@ -752,6 +797,8 @@ class abt_r2e_board;
     if (lost > 10) abt_log::error($sformatf("%s frames lost", name), "0", $sformatf("%0d", lost));
     foreach (quota.used[c]) quota.used[c] = 0;
     foreach (maybe_unseen[i]) counts.maybe[i] = maybe_unseen[i];
+    counts.maybe[DropGateWindow] += gate_alternatives;
+    counts.alternatives = gate_alternatives;
     return lost;
   endfunction
 

@@ -19,6 +19,7 @@ class abt_block_env;
 
   abt_e2r_board e2r;
   abt_r2e_board r2e;
+  abt_gate_model gates;
   int unsigned resets;
 
   function new(string name, virtual abt_ctl_if ctl, virtual abt_apb_if apb_if, virtual abt_stream_if s_eth,
@@ -48,6 +49,9 @@ class abt_block_env;
 
     e2r = new({name, ".e2r"}, cfg, eth_in_monitor, radio_out_monitor);
     r2e = new({name, ".r2e"}, cfg, tmon, radio_in_monitor, eth_out_monitor, eth_sink);
+    gates = new({name, ".gates"}, ctl, apb_if, tmon, eth_sink);
+    gates.board = r2e;
+    r2e.gates = gates;
   endfunction
 
   task start();
@@ -62,6 +66,7 @@ class abt_block_env;
       radio_out_monitor.run();
       eth_sink.run();
       eth_out_monitor.run();
+      gates.run();
     join_none
     e2r.run();
     r2e.run();
@@ -243,6 +248,8 @@ class abt_block_env;
                          $sformatf("%0d", r2e_seen[code]));
         else extra_total += r2e_seen[code] - r2e.counts.exact[code];
       end
+      // a frame that either of two reasons may drop widens both bounds but is one frame
+      maybe_total -= r2e.counts.alternatives;
       abt_log::check(extra_total == maybe_total, $sformatf("%s %s R2E drops of frames the model left open", name, when),
                      $sformatf("%0d", maybe_total), $sformatf("%0d", extra_total));
     end

@@ -161,6 +161,9 @@ class abt_expect;
   longint unsigned commit_cycle;
   longint unsigned commit_ps;
   abt_tb_time_t arrival_sched;
+  abt_tb_time_t arrival_local;
+  bit gate_drop;
+  bit gate_maybe;
   bit seen;
   int cells;
 endclass
@@ -424,6 +427,7 @@ endfunction
 class abt_drop_counts;
   longint unsigned exact[DropReasons];
   longint unsigned maybe[DropReasons];
+  longint unsigned alternatives;
   longint unsigned sent;
 
   function void clear();
@@ -431,6 +435,7 @@ class abt_drop_counts;
       exact[i] = 0;
       maybe[i] = 0;
     end
+    alternatives = 0;
     sent = 0;
   endfunction
 endclass

@@ -8,6 +8,7 @@ package abt_tb_pkg;
   `include "abt_tb_regs.svh"
   `include "abt_tb_bfm.svh"
   `include "abt_tb_model.svh"
+  `include "abt_tb_gates.svh"
   `include "abt_tb_board.svh"
   `include "abt_tb_env.svh"
   `include "abt_tb_tests.svh"

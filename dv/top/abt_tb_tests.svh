@@ -130,6 +130,7 @@ class abt_tests;
   endtask
 
   task finish();
+    foreach (envs[i]) envs[i].gates.report();
     abt_cover::report();
     $display("FIGURE errors = %0d", abt_log::errors);
     $display("FIGURE cycles = %0d", ctl.cb.cycle - start_cycle);
@@ -314,6 +315,10 @@ class abt_tests;
       "hop_line_rate_small": test_hop_line_rate(1);
       "hop_time_changes": test_hop_time_changes();
       "hop_gptp": test_hop_gptp();
+      "gates_switch": test_gates_switch();
+      "gates_jumbo_switch": test_gates_jumbo_switch();
+      "gates_step": test_gates_step();
+      "hop_gates": test_hop_gates();
       default: abt_log::error("plusarg +test", "a known test name", name == "" ? "none" : name);
     endcase
     finish();
@@ -321,4 +326,5 @@ class abt_tests;
 
   `include "abt_tb_tests_one.svh"
   `include "abt_tb_tests_hop.svh"
+  `include "abt_tb_tests_gates.svh"
 endclass

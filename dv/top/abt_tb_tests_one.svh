@@ -414,9 +414,10 @@
     check_irq("at the end", 0);
   endtask
 
-  task qbv_program(bit [7:0] gates[$], bit [31:0] intervals[$], bit [31:0] cycle_time, bit [63:0] base);
+  task qbv_program(bit [7:0] gates[$], bit [31:0] intervals[$], bit [31:0] cycle_time, bit [63:0] base,
+                   int end_index = 0);
     abt_block_env env;
-    env = envs[0];
+    env = envs[end_index];
     foreach (gates[i]) begin
       env.apb.write(RegQbvEntryGates, gates[i]);
       env.apb.write(RegQbvEntryInterval, intervals[i]);
@@ -546,7 +547,6 @@
     send_radio(stale);
     qbv_program('{8'hFE, 8'hFF}, '{32'd100_000, 32'd500}, 100_500, 0);
     wait_qbv_switch(40_000);
-    env.r2e.gate_window_ns[0] = 500;
     spec = traffic.best_effort_spec(1500);
     spec.vlan = 1;
     spec.pcp = 0;
