@@ -226,7 +226,10 @@ Tests
      - A held 9,212-byte class-2 frame due 6 us or 9 us before a switch to
        a list that closes class 2 at once. Due 6 us before, it must wait
        and is then dropped (4 us window) or sent in the new list's 14 us
-       window. Due 9 us before, it leaves before the switch.
+       window. Due 9 us before, it leaves before the switch. Each round
+       switches back to the first list with another jumbo due 3 us
+       before. It must wait for that list when the 4 us window is in
+       force, and may cross the switch when both gates are open.
      - guard band and drop cover points (must be hit)
    * - gates_step
      - A 10.3 us list running through a -100 us and a +100 us step, with

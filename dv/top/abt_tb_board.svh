@@ -508,7 +508,10 @@ class abt_r2e_board;
   endfunction
 
   function void unseen(abt_expect e);
-    if (e.maybe_drop == DropGateWindow || e.gate_maybe) abt_cover::hit(GateCoverDrop);
+    if (e.maybe_drop == DropGateWindow) begin
+      abt_cover::hit(GateCoverDrop);
+      abt_cover::hit("r2e_drop_DropGateWindow");
+    end
     if (e.gate_drop) counts.exact[DropGateWindow]++;
     else maybe_unseen[e.maybe_drop]++;
     if (e.gate_maybe) gate_alternatives++;

@@ -500,8 +500,8 @@ class abt_gate_model;
     era = era_of(f.first_cycle);
     if (era == null) return;
 
-    // a step is not predictable: frames on the wire at a step, and frames that may have been
-    // committed before it, leave as committed
+    // A step cannot be predicted, so frames on the wire at a step and frames that may have
+    // been committed before it leave as committed
     if (step_within(f.first_cycle, f.first_cycle + (longint'(e.len + 24) * 800 + ClockPs - 1) / ClockPs) ||
         (era.after_step && abt_time_diff(t0, era.committed_until) < 0)) begin
       exempt_step++;
@@ -538,7 +538,7 @@ class abt_gate_model;
     end
     checked++;
 
-    // held back: when the frame became ready its gate was closed, or closed too soon for it
+    // held back by a closed gate or by the guard band
     ready = e.arrival_local + clocks(200);
     if (e.hold && abt_time_diff(e.release_sched - tmon.sched_offset, ready) > 0) ready = e.release_sched - tmon.sched_offset;
     if (era_of(e.commit_cycle) == era && abt_time_diff(ready, era.first_local) > 0 && abt_time_diff(t0, ready) > 0) begin
@@ -551,8 +551,8 @@ class abt_gate_model;
     end
   endfunction
 
-  // Gate-window fate of a frame entering egate now: dropped if its class's longest
-  // window is too short in the list it will be judged against
+  // A frame is dropped when its class's longest window is too short in the list it is
+  // judged against, which with a change pending may be either list
   function abt_fate_e window_fate(int c, int len, output bit certain);
     abt_gate_list now_list;
     abt_gate_list next_list;

@@ -136,8 +136,23 @@
                                env.r2e.counts.sent - sent_before));
       abt_log::check(env.r2e.counts.sent - sent_before == longint'(!dropped), $sformatf("round %0d jumbo on m_eth", round),
                      dropped ? "none" : "one", $sformatf("%0d", env.r2e.counts.sent - sent_before));
-      qbv_program('{8'h04, 8'hFB}, '{32'd12_000, 32'd8_000}, 20_000, 0);
+
+      // Back to the first list at one of its cycle starts, with a jumbo due 3 us before it.
+      // With the 4 us window in force it is judged against the first list and waits for it.
+      // With the 14 us window it starts at once and crosses the switch with its gate open.
+      at = now_local() >> 16;
+      at = (at + 60_000) / 20_000 * 20_000;
+      qbv_program('{8'h04, 8'hFB}, '{32'd12_000, 32'd8_000}, 20_000, at);
+      read_gate_drops(0, drops_before);
+      sent_before = env.r2e.counts.sent;
+      send_radio(radio_for_stream(0, 9_212, longint'(at) - 3_000 - longint'(now_local() >> 16)));
       wait_gate_switch();
+      wait_ns(20_000);
+      read_gate_drops(0, drops_after);
+      abt_log::check(drops_after == drops_before && env.r2e.counts.sent - sent_before == 1,
+                     $sformatf("round %0d jumbo due 3 us before the switch back", round), "sent",
+                     $sformatf("R2E_DROP_GATE_WINDOW +%0d, %0d sent", drops_after - drops_before,
+                               env.r2e.counts.sent - sent_before));
     end
     drain(100_000);
     final_checks();
