@@ -386,6 +386,16 @@ tests are hop_constant_delay (264 s) and hop_time_changes (216 s).
      - pass
      - two backward and two forward steps seen, largest hold 335,318 ns
        (limit 400,256 ns), 212 Sync values equal across the hop
+   * - gates_switch, gates_step, hop_gates
+     - pass
+     - run with ``--only``: 389, 313 and 388 frames inside their windows,
+       3 left as committed at a step, frames held back by a closed gate
+       226, 120 and 208, by the guard band 21, 18 and 15, gate-window
+       drops 11, 0 and 11
+   * - gates_jumbo_switch
+     - known
+     - egate starts a jumbo across a pending switch into a closed gate,
+       and drops a jumbo that only the pending list can take
 
 Stimulus files
 --------------
