@@ -303,10 +303,18 @@ frames that touch one. These are the only allowances it makes:
 
    * - Event
      - Allowance
-   * - APB write of CHANGE or ENABLE
-     - The register path to egate has no stated latency, so T is taken
-       anywhere in the 8 clocks after the write. If that moves the switch
-       instant by a cycle, frames between the two instants are skipped.
+   * - APB write of CHANGE
+     - None. The strobe is in the cycle in which ``pready`` is high, and T
+       is local time in the clock after it.
+   * - switch less than a frame after its request
+     - A frame that starts within 288 ns after the change request may have
+       been committed before it. It is skipped if it is on the wire at the
+       switch, because the 4,096 ns margin is shorter than the longest
+       frame and the specification does not say what happens then.
+   * - APB write of ENABLE
+     - It acts in the clock after the strobe. Frames on the wire then, and
+       frames that start within 288 ns after it, may have been committed
+       before it and are skipped.
    * - step of local time
      - Frames on the wire at the step, and frames that start within
        288 ns after it (the 160 ns lead plus the 128 ns start allowance),
@@ -315,7 +323,9 @@ frames that touch one. These are the only allowances it makes:
        entry k) only classes whose gate never closes may start.
    * - step with a change pending
      - The instant is computed again from local time after the
-       realignment, taken anywhere from the step to 347 clocks after it.
+       realignment, taken anywhere from the step to 339 clocks after it
+       (the realignment of a step into entry 63). If that moves the
+       instant by a cycle, frames between the two instants are skipped.
    * - MAC stalls
      - After a stall of the MAC model (random or disabled ``tready``)
        within 4,096 clocks, a frame may end past the close. Only its start

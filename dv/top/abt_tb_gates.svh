@@ -10,9 +10,6 @@ localparam int ShortEntryNs = 12;
 localparam int RealignClocks = 79;
 localparam int RealignEntryClocks = 4;
 
-// The register path from an APB write to egate's change request or enable has no
-// stated latency, so the model takes it as anywhere within this many clocks
-localparam int RegisterPathClocks = 8;
 
 localparam string GateCoverClosed = "gate_held_closed";
 localparam string GateCoverGuard = "gate_held_guard_band";
@@ -140,6 +137,8 @@ class abt_gate_segment;
   abt_tb_time_t from;
   abt_gate_list list;
   bit unknown;
+  bit is_switch;
+  abt_tb_time_t requested_at;
 endclass
 
 // Local time runs without a step through one era
@@ -196,6 +195,7 @@ class abt_gate_model;
   bit late_entry;
   abt_tb_time_t switch_lo;
   abt_tb_time_t switch_hi;
+  abt_tb_time_t switch_planned_at;
   bit switch_started;
   bit enable_seen;
   abt_tb_time_t enable_change_at;
@@ -271,6 +271,10 @@ class abt_gate_model;
     return abt_tb_time_t'(n) * increment;
   endfunction
 
+  function abt_tb_time_t enable_settle();
+    return clocks(1) + (abt_tb_time_t'(LeadNs + GuardAllowanceNs) << 16);
+  endfunction
+
   // First cycle start at or after both the base and T + 4,096 ns
   function abt_tb_time_t switch_instant(abt_tb_time_t t);
     bit [63:0] earliest;
@@ -284,6 +288,7 @@ class abt_gate_model;
   function void plan_switch(abt_tb_time_t t_lo, abt_tb_time_t t_hi);
     switch_lo = switch_instant(t_lo);
     switch_hi = switch_instant(t_hi);
+    switch_planned_at = t_lo;
     switch_started = 0;
     abt_log::note($sformatf("%s switch planned at %s%s", name, abt_time_str(switch_lo),
                             switch_lo == switch_hi ? "" : {" or up to ", abt_time_str(switch_hi)}));
@@ -336,7 +341,8 @@ class abt_gate_model;
     pending_cycle = cycle_time;
     pending_base = base;
     late_entry = 0;
-    plan_switch(now, now + clocks(RegisterPathClocks));
+    // the strobe is in the cycle pready is high, and egate takes T in the clock after it
+    plan_switch(now + clocks(1), now + clocks(1));
     if (board != null && enable) board.gate_list_changed(pending_list());
   endfunction
 
@@ -359,7 +365,7 @@ class abt_gate_model;
     end
     eras.push_back(era);
     add_segment(now, list, eras.size() > 1 && eras[$-1].segments[$].unknown);
-    if (pending) plan_switch(now, now + clocks(RealignClocks + RealignEntryClocks * 65 + RegisterPathClocks));
+    if (pending) plan_switch(now, now + clocks(RealignClocks + RealignEntryClocks * 65));
   endfunction
 
   function void new_era_after_reset();
@@ -388,12 +394,13 @@ class abt_gate_model;
     end
     previous = now;
 
-    if (enable_changing && abt_time_diff(now, enable_change_at + clocks(RegisterPathClocks)) < 0 && !eras[$].segments[$].unknown)
+    // ENABLE acts in the clock after its write, and frames committed before that leave as committed
+    if (enable_changing && abt_time_diff(now, enable_change_at + enable_settle()) < 0 && !eras[$].segments[$].unknown)
       add_segment(enable_change_at, null, 1);
-    if (enable_changing && abt_time_diff(now, enable_change_at + clocks(RegisterPathClocks)) >= 0) begin
+    if (enable_changing && abt_time_diff(now, enable_change_at + enable_settle()) >= 0) begin
       enable_changing = 0;
       enable_seen = enable;
-      add_segment(enable_change_at + clocks(RegisterPathClocks), in_force());
+      add_segment(enable_change_at + enable_settle(), in_force());
       if (board != null) board.gate_list_changed(in_force());
     end
 
@@ -408,7 +415,11 @@ class abt_gate_model;
       oper_bank = !oper_bank;
       pending = 0;
       switches++;
-      if (!enable_changing) add_segment(switch_hi, in_force());
+      if (!enable_changing) begin
+        add_segment(switch_hi, in_force());
+        eras[$].segments[$].is_switch = 1;
+        eras[$].segments[$].requested_at = switch_planned_at;
+      end
       abt_log::note($sformatf("%s switch at %s to %s", name, abt_time_str(switch_hi), list.describe()));
     end
 
@@ -507,6 +518,18 @@ class abt_gate_model;
       exempt_step++;
       abt_cover::hit("gate_frame_at_step");
       return;
+    end
+
+    // The switch margin of 4,096 ns is shorter than the longest frame, so a frame committed
+    // before the change request can cross a switch it could not know about
+    foreach (era.segments[i]) begin
+      if (era.segments[i].is_switch && abt_time_diff(era.segments[i].from, t0) > 0 &&
+          abt_time_diff(era.segments[i].from, t1) < 0 &&
+          abt_time_diff(t0, era.segments[i].requested_at + (abt_tb_time_t'(LeadNs + GuardAllowanceNs) << 16)) < 0) begin
+        exempt_unknown++;
+        abt_cover::hit("gate_frame_committed_before_request");
+        return;
+      end
     end
 
     // while the cycle is found again only classes whose gate never closes may start
