@@ -130,6 +130,7 @@ class abt_tests;
   endtask
 
   task finish();
+    foreach (envs[i]) envs[i].gates.report();
     abt_cover::report();
     $display("FIGURE errors = %0d", abt_log::errors);
     $display("FIGURE cycles = %0d", ctl.cb.cycle - start_cycle);
@@ -316,6 +317,10 @@ class abt_tests;
       "hop_gptp": test_hop_gptp();
       "hop_sched_reserve": test_hop_sched_reserve();
       "hold_floor_record": test_hold_floor_record();
+      "gates_switch": test_gates_switch();
+      "gates_jumbo_switch": test_gates_jumbo_switch();
+      "gates_step": test_gates_step();
+      "hop_gates": test_hop_gates();
       default: abt_log::error("plusarg +test", "a known test name", name == "" ? "none" : name);
     endcase
     finish();
@@ -328,4 +333,5 @@ class abt_tests;
   extern task test_hold_floor_record();
   extern task send_held(int count, longint low_ns, longint high_ns);
   extern task backward_step(abt_block_env env);
+  `include "abt_tb_tests_gates.svh"
 endclass
