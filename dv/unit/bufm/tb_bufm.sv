@@ -778,10 +778,14 @@ module tb_bufm;
 
   // Reset in the middle of traffic, with requests in the first cycles after
   task automatic reset_case();
+    bit traffic_done = 1'b0;
     random_traffic(1000);
     drain();
     fork
-      random_traffic(100000);
+      begin
+        random_traffic(100000);
+        traffic_done = 1'b1;
+      end
     join_none
     repeat (20000 + rnd(1000)) @(posedge clk);
     $display("reset at cycle %0d with %0d cells free, %0d frames held", cycle, bufm_csr_free_cells,
@@ -790,6 +794,11 @@ module tb_bufm;
     rst_n <= 1'b0;
     parse_bufm_valid <= 1'b0;
     repeat (3) @(posedge clk);
+
+    // The traffic thread can drive one more beat after the stop, depending on
+    // process order in the reset edge, so wait for it and clear valid again.
+    while (!traffic_done) @(posedge clk);
+    parse_bufm_valid <= 1'b0;
     lost_in_reset += pending.size();
     sent.delete();
     pending.delete();
