@@ -918,6 +918,30 @@ module tb_parse
     drain();
   endtask
 
+  // Frames longer than the 14-bit beat index, which must saturate rather
+  // than wrap back to the header beats
+  task automatic giant();
+    shape_t shape;
+    fill_table();
+    send(build(good_shape(64)));
+
+    shape = good_shape(16384 * 8);
+    send(build(shape));
+    send(build(good_shape(60)));
+
+    shape = good_shape(140001);
+    shape.vlan_tag = 1'b1;
+    shape.kind = 1;
+    send(build(shape));
+
+    shape = good_shape(16400 * 8 + 3);
+    shape.error_beat = 16399;
+    send(build(shape));
+    drain();
+
+    random_traffic(300, 1'b0);
+  endtask
+
   task automatic random_traffic(int count, bit table_race);
     frame_t frame;
     shape_t shape;
@@ -1059,7 +1083,8 @@ module tb_parse
         drain();
         rate(2000);
       end
-      default: error("test name", "directed, random, table, jumbo or rate", test_name);
+      "giant": giant();
+      default: error("test name", "directed, random, table, jumbo, rate or giant", test_name);
     endcase
     drain();
 
