@@ -306,14 +306,137 @@ seeds. Frames carry no FCS, and their last 8 bytes are left zero for the
 tag. The tshark check needs tshark on the path and fails the test when it
 is missing.
 
+Coverage
+--------
+
+Line and branch coverage is measured on the RTL under ``rtl/`` with
+Verilator (``--coverage-line``, and ``--coverage-user`` for the cover
+properties of the checkers) over the tests that ``make test`` runs. The
+target is 90% of lines and 90% of branches in total, and every cover point
+below must be hit.
+
+``make test`` builds every testbench with coverage into ``build/cov`` and
+keeps, for each test, its data file, its log and a digest of the build
+command and of every source file Verilator read (``build/cov/manifest.json``).
+``make coverage`` does not repeat that run. It checks that every test of
+the lists has data whose digest still matches the sources, runs the tests
+that have none or stale data (all of them when it is run alone on a clean
+tree), merges the data with ``verilator_coverage`` and prints the figures
+per unit and in total. It fails when a figure is below target, when a
+test still has no fresh data after that, when a cover point is not hit,
+or when it cannot parse a data file, a ``COVER`` line, the exclusion file
+or the cover-point table of this document.
+
+We run the tests once on coverage builds instead of running them twice,
+because a second run of the CI lists costs more than the slower
+simulation does. The mutants still build without coverage. Both targets
+take ``JOBS=N`` (``dv/run_tests.py --jobs``, the CPU count by default) to
+limit the builds and simulations that run at once on a shared machine.
+
+What the figures count
+~~~~~~~~~~~~~~~~~~~~~~
+
+Verilator 5.052 has no branch figure of its own. ``--coverage-line`` puts
+a counter on every statement block and on every arm of a decision, and
+``verilator_coverage --write-info`` turns the block counters into line
+records. We take the two figures from the merged data as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Figure
+     - Counted
+   * - Line
+     - Every line of ``rtl/`` with a line record (``DA``) in the lcov
+       output of ``verilator_coverage``, that is every line inside the
+       statement range of a counter. A line is hit when its count is at
+       least one.
+   * - Branch
+     - Every arm counter. These are the then arm and the else arm of an
+       ``if`` (labelled ``if`` and ``else``, the else arm counted even
+       where the source has no ``else``), each arm of an ``if``/``else
+       if`` chain from the first one on (``elsif``, the last ``if`` of
+       the chain getting ``if`` and ``else``), each item of a ``case``
+       including ``default`` (``case``), and both results of a ``?:``
+       operator (``cond_then``, ``cond_else``). Arms are merged by source
+       position, and an arm is hit when its count, summed over all
+       instances and tests, is at least one.
+
+Some decisions have no arm counter, so they are not in the branch figure:
+a ``case`` without ``default`` has no counter for no item matching, a
+``?:`` inside an assignment pattern gets none, and the terms of ``&&``
+and ``||`` are not counted (that would need ``--coverage-expr``). The
+``BRDA`` records that ``verilator_coverage`` writes are not used, because
+it writes them only for source lines with more than one counter of any
+kind, so they mix statement blocks with arms and leave out lines with a
+single arm.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is a line of ``dv/coverage_exclusions.tsv`` with the file,
+the exact text of the source line (or ``*`` for a whole file) and the
+reason. The text must match exactly one line of the file, so an
+exclusion follows its line when the file is edited and fails when the
+line is gone. Excluding a line removes the counters on it and everything
+nested in the statements they cover, so the header line of a function
+takes the whole function. Only code that no input can reach, functions
+that Verilator evaluates at elaboration, and the simulation models of the
+RAM macros may be excluded.
+
 Cover points
 ------------
 
-The scoreboards count, and the tests print, these events:
+The scoreboards count the events below, and every top-level test prints
+its counts as ``COVER name = count`` lines when it ends. ``make coverage``
+sums them over the CI tests and fails when one of them was never hit.
+Counters that a test prints but that are not listed here are shown as
+extra and do not count.
 
-* every drop reason on each path, and start-up discards after each reset,
-* frame lengths 60, 61 to 127, 128 to 1,514, 1,515 to 9,211 and 9,212,
-* each class on each path, tagged and untagged Sync, Sync of a held stream,
-* releases on an idle port, behind another frame and after a forward step,
-* sequence gaps and resynchronizations, late releases within tolerance,
-* a reset with a frame open on each port.
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Counters
+     - Event
+   * - ``e2r_drop_DropMacError``, ``e2r_drop_DropRunt``,
+       ``e2r_drop_DropEarlyLast``, ``e2r_drop_DropOversize``,
+       ``e2r_drop_DropNoBuffer``
+     - Each drop reason of the Ethernet-to-radio path
+   * - ``r2e_drop_DropMacError``, ``r2e_drop_DropRunt``,
+       ``r2e_drop_DropEarlyLast``, ``r2e_drop_DropOversize``,
+       ``r2e_drop_DropTrailerCrc``, ``r2e_drop_DropTrailerVersion``,
+       ``r2e_drop_DropUnknownStream``, ``r2e_drop_DropNoBuffer``,
+       ``r2e_drop_DropDuplicate``, ``r2e_drop_DropOutOfWindow``,
+       ``r2e_drop_DropTooEarly``, ``r2e_drop_DropLate``,
+       ``r2e_drop_DropOverflow``, ``r2e_drop_DropGateWindow``
+     - Each drop reason of the radio-to-Ethernet path
+   * - ``e2r_drop_DropStartup``, ``r2e_drop_DropStartup``
+     - A frame discarded at start-up after a reset
+   * - ``e2r_length_60``, ``e2r_length_61_127``, ``e2r_length_128_1514``,
+       ``e2r_length_1515_9211``, ``e2r_length_9212``, ``r2e_length_60``,
+       ``r2e_length_61_127``, ``r2e_length_128_1514``,
+       ``r2e_length_1515_9211``, ``r2e_length_9212``
+     - Frame length in port bytes on each path (60, 61 to 127, 128 to
+       1,514, 1,515 to 9,211 and 9,212)
+   * - ``e2r_class_0``, ``e2r_class_1``, ``e2r_class_2``, ``e2r_class_3``,
+       ``e2r_class_4``, ``e2r_class_5``, ``e2r_class_6``, ``e2r_class_7``,
+       ``r2e_class_0``, ``r2e_class_1``, ``r2e_class_2``, ``r2e_class_3``,
+       ``r2e_class_4``, ``r2e_class_5``, ``r2e_class_6``, ``r2e_class_7``
+     - A frame accepted in each class on each path
+   * - ``e2r_sync_tagged``, ``e2r_sync_untagged``, ``r2e_sync_tagged``,
+       ``r2e_sync_untagged``, ``r2e_sync_held``
+     - A Sync with and without a VLAN tag, and a Sync of a held stream
+   * - ``release_idle_port``, ``release_busy_or_short_lead``,
+       ``release_after_forward_step``
+     - A held frame released on an idle port, behind another frame or
+       short of lead time, and after a forward step
+   * - ``seq_jump_ahead``, ``seq_resync``, ``seq_timeout``
+     - A sequence gap, a resynchronization after a run of out-of-window
+       frames, and one after SEQ_TIMEOUT
+   * - ``r2e_late_release``
+     - A frame released late but within LATE_TOLERANCE
+   * - ``reset_with_s_eth_open``, ``reset_with_m_eth_open``,
+       ``reset_with_s_radio_open``, ``reset_with_A.m_radio_open``
+     - A reset with a frame open on each port
