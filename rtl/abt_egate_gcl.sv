@@ -1,10 +1,12 @@
-// Gate control list and cycle engine. Two banks of 64 entries live in RAM
-// copies written together. The engine runs the oper bank on local time and
-// prefetches the next entry with its open runs, so gates and close times
-// change together. A change request gets its switch instant from the
-// remainder engine, which also realigns the running cycle after a step.
+// Gate control list and cycle engine. The banks sit in flops with the end
+// offset of every entry, and the engine runs the oper bank on local time. It
+// finds the running entry after a switch or a step with a pipelined lookup
+// and prefetches each following entry the same way, so gates and close times
+// change together. The remainder engine gives the switch instant of a change
+// request and realigns the cycle after a step.
 module abt_egate_gcl
   import abt_pkg::*;
+  import abt_egate_pkg::*;
 (
     input  logic clk,
     input  logic rst_n,
@@ -29,17 +31,16 @@ module abt_egate_gcl
     output logic [Classes-1:0]       gcl_longest_never
 );
 
-  // Both banks
-  localparam int unsigned RamDepth = 2 * QbvEntries;
-  localparam int unsigned EntryW = $bits(abt_gate_entry_t);
   localparam logic [31:0] SwitchMarginNs = 32'd4096;
+  // Switch instants further away than this are not near enough to matter
+  localparam int unsigned NearW = 30;
 
   typedef enum logic [2:0] {
     EngOff,
-    EngLoad,
-    EngFetch,
+    EngQuery,
+    EngLook,
     EngSum,
-    EngClamp,
+    EngClose,
     EngRun
   } eng_state_e;
 
@@ -72,50 +73,40 @@ module abt_egate_gcl
   assign init_done = ~init_busy_q;
 
   // Oper state
-  logic               oper_valid_q;
-  logic               oper_bank_q;
-  logic [       31:0] oper_cycle_q;
-  logic [QbvIndexW:0] oper_length_q;
+  logic        oper_valid_q;
+  logic        oper_bank_q;
+  logic [31:0] oper_cycle_q;
 
   // Admin bank writes
   assign gcl_ram_write = init_busy_q | csr_qbv_ctl.entry_write;
   assign gcl_ram_addr  = init_busy_q ? init_addr_q : {~oper_bank_q, csr_qbv_ctl.entry_index};
   assign gcl_ram_data  = init_busy_q ? '0 : csr_qbv_ctl.entry;
 
-  // Read-back copy. The CSR port reads it every clock and would otherwise
-  // take read slots from the engine.
-  abt_gate_entry_t readback_rdata;
+  // Both banks
+  logic                                                runs_end_write;
+  logic            [QbvIndexW:0]                       runs_end_addr;
+  logic            [       31:0]                       runs_end_ns;
+  logic            [QbvIndexW:0]                       runs_list_addr;
+  logic            [QbvIndexW:0]                       engine_addr;
+  abt_egate_slot_t                                     list_slot;
+  logic                                                engine_read;
+  logic            [        1:0][QbvEntries-1:0][31:0] list_ends;
 
-  abt_ram_sp #(
-      .Depth(RamDepth),
-      .Width(EntryW)
-  ) u_readback_ram (
-      .clk  (clk),
-      .en   (1'b1),
-      .we   (gcl_ram_write),
-      .addr (gcl_ram_write ? gcl_ram_addr : {csr_qbv_read_bank, csr_qbv_read_index}),
-      .wdata(gcl_ram_data),
-      .rdata(readback_rdata)
+  abt_egate_list u_list (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .list_write      (gcl_ram_write),
+      .list_write_addr (gcl_ram_addr),
+      .list_write_entry(gcl_ram_data),
+      .end_write       (runs_end_write),
+      .end_write_addr  (runs_end_addr),
+      .end_write_ns    (runs_end_ns),
+      .readback_addr   ({csr_qbv_read_bank, csr_qbv_read_index}),
+      .readback_entry  (egate_csr_qbv_entry),
+      .slot_read_addr  (engine_read ? engine_addr : runs_list_addr),
+      .slot_read       (list_slot),
+      .list_ends       (list_ends)
   );
-
-  // The read misses a cycle in which the admin bank is written; the value
-  // is held so that the output never shows the write cycle's old word.
-  logic            readback_valid_q;
-  abt_gate_entry_t readback_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      readback_valid_q <= 1'b0;
-      readback_q       <= '0;
-    end else begin
-      readback_valid_q <= ~gcl_ram_write;
-      if (readback_valid_q) begin
-        readback_q <= readback_rdata;
-      end
-    end
-  end
-
-  assign egate_csr_qbv_entry = readback_q;
 
   // Local time, one clock late
   logic [63:0] local_q;
@@ -177,85 +168,101 @@ module abt_egate_gcl
     FinHigh
   } fin_state_e;
 
-  fin_state_e                            fin_q;
-  logic                                  fin_realign_q;
-  logic                                  fin_subtract_q;
-  logic            [         63:0]       fin_base_q;
-  logic            [         31:0]       fin_offset_q;
-  logic                                  fin_carry_q;
-  logic            [         31:0]       fin_low_q;
+  fin_state_e                       fin_q;
+  logic                             fin_realign_q;
+  logic                             fin_subtract_q;
+  logic       [         63:0]       fin_base_q;
+  logic       [         31:0]       fin_offset_q;
+  logic                             fin_carry_q;
+  logic       [         31:0]       fin_low_q;
 
   // Cycle engine
-  eng_state_e                            eng_q;
-  logic            [         63:0]       cycle_start_q;
-  logic                                  cycle_carry_q;
-  logic            [         31:0]       pos_q;
-  logic                                  pos_fresh_q;
-  logic            [         31:0]       entry_end_q;
-  logic            [  Classes-1:0]       gates_q;
-  logic            [QbvIndexW-1:0]       next_index_q;
-  logic            [  Classes-1:0]       next_gates_q;
-  logic            [         32:0]       next_sum_q;
-  logic            [         31:0]       next_end_q;
-  logic            [  Classes-1:0][31:0] next_runs_q;
-  logic            [         31:0]       next_start_q;
-  logic            [  Classes-1:0][31:0] next_close_q;
-  logic            [  Classes-1:0][31:0] close_q;
-  logic                                  realign_q;
-  logic                                  catching_q;
-  logic                                  switched_q;
+  eng_state_e                       eng_q;
+  logic       [         63:0]       cycle_start_q;
+  logic                             cycle_carry_q;
+  logic       [         31:0]       pos_q;
+  logic                             pos_fresh_q;
+  logic       [         31:0]       entry_end_q;
+  logic       [  Classes-1:0]       gates_q;
+  logic       [  Classes-1:0][31:0] close_q;
+  logic                             find_switch_q;
+  logic                             next_wrap_q;
+  logic       [  Classes-1:0]       next_gates_q;
+  logic       [         31:0]       next_end_q;
+  logic       [  Classes-1:0][31:0] next_runs_q;
+  logic       [         31:0]       next_start_q;
+  logic       [  Classes-1:0][31:0] next_close_q;
+  logic                             realign_q;
+  logic                             catching_q;
+  logic                             switched_q;
 
-  logic                                  advance;
-  logic                                  entry_wrap;
-  abt_gate_entry_t                       engine_rdata;
-  logic                                  engine_read;
-  logic            [  QbvIndexW:0]       engine_addr;
-  logic                                  change;
-  logic                                  step;
-  logic                                  switch_now;
+  logic                             advance;
+  logic                             entry_wrap;
+  logic                             start_moved;
+  logic                             find_realign;
+  logic                             change;
+  logic                             step;
+  logic                             switch_now;
+
+  // Lookup
+  logic                             query_flush;
+  logic                             query_valid;
+  logic       [         31:0]       query_pos;
+  logic                             found_valid;
+  logic                             found_miss;
+  logic       [QbvIndexW-1:0]       found_index;
+
+  abt_egate_lookup u_lookup (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .list_ends  (list_ends),
+      .query_flush(query_flush),
+      .query_valid(query_valid),
+      .query_bank (oper_bank_q),
+      .query_pos  (query_pos),
+      .query_cycle(oper_cycle_q),
+      .found_valid(found_valid),
+      .found_miss (found_miss),
+      .found_index(found_index)
+  );
 
   // Run table
-  logic                                  runs_start;
-  logic                                  runs_done;
-  logic            [  Classes-1:0][31:0] runs_read_data;
-  logic            [  Classes-1:0][31:0] runs_longest;
-  logic            [  Classes-1:0]       runs_never;
+  logic                     runs_start;
+  logic                     runs_done;
+  logic [Classes-1:0][31:0] runs_read_data;
+  logic [Classes-1:0][31:0] runs_longest;
+  logic [Classes-1:0]       runs_never;
+  logic [Classes-1:0][31:0] admin_first;
+  logic [Classes-1:0][31:0] admin_longest;
+  logic [Classes-1:0]       admin_never;
 
   abt_egate_runs u_runs (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .gcl_ram_write   (gcl_ram_write),
-      .gcl_ram_addr    (gcl_ram_addr),
-      .gcl_ram_data    (gcl_ram_data),
-      .runs_start      (runs_start),
-      .runs_bank       (~oper_bank_q),
-      .runs_cycle_time (change ? csr_qbv_ctl.cycle_time : admin_cycle_q),
-      .runs_list_length(change ? csr_qbv_ctl.list_length : admin_length_q),
-      .runs_done       (runs_done),
-      .runs_read       (engine_read),
-      .runs_read_addr  (engine_addr),
-      .runs_read_data  (runs_read_data),
-      .runs_switch     (switch_now),
-      .runs_longest    (runs_longest),
-      .runs_never      (runs_never)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .runs_list_addr    (runs_list_addr),
+      .runs_list_stall   (engine_read),
+      .runs_list_slot    (list_slot),
+      .runs_end_write    (runs_end_write),
+      .runs_end_addr     (runs_end_addr),
+      .runs_end_ns       (runs_end_ns),
+      .runs_start        (runs_start),
+      .runs_bank         (~oper_bank_q),
+      .runs_cycle_time   (change ? csr_qbv_ctl.cycle_time : admin_cycle_q),
+      .runs_list_length  (change ? csr_qbv_ctl.list_length : admin_length_q),
+      .runs_done         (runs_done),
+      .runs_read         (engine_read),
+      .runs_read_addr    (engine_addr),
+      .runs_read_data    (runs_read_data),
+      .runs_switch       (switch_now),
+      .runs_longest      (runs_longest),
+      .runs_never        (runs_never),
+      .runs_admin_first  (admin_first),
+      .runs_admin_longest(admin_longest),
+      .runs_admin_never  (admin_never)
   );
 
   // A pending list is redone if its entries are written
   assign runs_start = change || (pending_q && csr_qbv_ctl.entry_write && !init_busy_q);
-
-  // Engine copy. The run-table passes read the admin bank in the same
-  // clocks as the engine reads the oper bank, and one port cannot serve both.
-  abt_ram_sp #(
-      .Depth(RamDepth),
-      .Width(EntryW)
-  ) u_engine_ram (
-      .clk  (clk),
-      .en   (gcl_ram_write | engine_read),
-      .we   (gcl_ram_write),
-      .addr (gcl_ram_write ? gcl_ram_addr : engine_addr),
-      .wdata(gcl_ram_data),
-      .rdata(engine_rdata)
-  );
 
   assign change = csr_qbv_ctl.change_request && init_done;
   assign step = tbase_step.valid;
@@ -264,10 +271,18 @@ module abt_egate_gcl
   assign entry_wrap = (entry_end_q == oper_cycle_q);
   assign advance = (eng_q == EngRun) && pos_fresh_q && (pos_q >= entry_end_q);
 
-  // Admin writes win the port but never touch the oper bank, so the
-  // engine only loses a clock
-  assign engine_read = (eng_q == EngFetch) && !gcl_ram_write;
-  assign engine_addr = {oper_bank_q, next_index_q};
+  // The found entry and its runs are read straight from the lookup result
+  assign engine_read = (eng_q == EngLook) && found_valid && !found_miss;
+  assign engine_addr = {oper_bank_q, found_index};
+  assign find_realign = (eng_q == EngLook) && found_valid && found_miss && find_switch_q && !step &&
+                        !switch_now;
+
+  // Position of a find, or the end of the entry just entered. A switch, a
+  // step or a realignment discards the lookup in flight.
+  assign query_flush = step || switch_now || (fin_q == FinHigh && fin_realign_q);
+  assign query_valid = (eng_q == EngQuery) || advance;
+  assign query_pos = (eng_q == EngQuery) ? local_q[31:0] - cycle_start_q[31:0] :
+                     (next_end_q == oper_cycle_q) ? 32'd0 : next_end_q;
 
   // Switch instant reached, high words one clock late, so only once the
   // instant has been known for a clock
@@ -405,6 +420,11 @@ module abt_egate_gcl
         end
       end
 
+      // A switch taken a cycle or more late is realigned like a step
+      if (find_realign) begin
+        realign_q <= 1'b1;
+      end
+
       // A step restarts every computation that used the old time
       if (step) begin
         realign_q  <= oper_valid_q;
@@ -419,12 +439,24 @@ module abt_egate_gcl
   end
 
   // Cycle engine
+  always_comb begin
+    start_moved = 1'b0;
+    if (!step) begin
+      if (switch_now || (fin_q == FinHigh && fin_realign_q)) begin
+        start_moved = 1'b1;
+      end else if (advance && entry_wrap) begin
+        start_moved = 1'b1;
+      end else if ((eng_q == EngLook) && found_valid && found_miss && !find_switch_q) begin
+        start_moved = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       oper_valid_q  <= 1'b0;
       oper_bank_q   <= 1'b0;
       oper_cycle_q  <= '0;
-      oper_length_q <= '0;
       eng_q         <= EngOff;
       cycle_start_q <= '0;
       cycle_carry_q <= 1'b0;
@@ -432,20 +464,20 @@ module abt_egate_gcl
       pos_fresh_q   <= 1'b0;
       entry_end_q   <= '0;
       gates_q       <= '0;
-      next_index_q  <= '0;
+      close_q       <= '0;
+      find_switch_q <= 1'b0;
+      next_wrap_q   <= 1'b0;
       next_gates_q  <= '0;
-      next_sum_q    <= '0;
       next_end_q    <= '0;
       next_runs_q   <= '0;
       next_start_q  <= '0;
       next_close_q  <= '0;
-      close_q       <= '0;
       catching_q    <= 1'b1;
       switched_q    <= 1'b0;
     end else begin
       switched_q  <= 1'b0;
       pos_q       <= local_q[31:0] - cycle_start_q[31:0];
-      pos_fresh_q <= (eng_q != EngOff) && (eng_q != EngLoad) && !(advance && entry_wrap);
+      pos_fresh_q <= !start_moved;
 
       if (cycle_carry_q) begin
         cycle_start_q[63:32] <= cycle_start_q[63:32] + 32'd1;
@@ -462,52 +494,54 @@ module abt_egate_gcl
         oper_valid_q  <= 1'b1;
         oper_bank_q   <= ~oper_bank_q;
         oper_cycle_q  <= admin_cycle_q;
-        oper_length_q <= admin_length_q;
         cycle_start_q <= switch_time_q;
         cycle_carry_q <= 1'b0;
-        eng_q         <= EngLoad;
+        entry_end_q   <= '0;
+        find_switch_q <= 1'b1;
+        next_wrap_q   <= 1'b0;
+        eng_q         <= EngQuery;
         catching_q    <= 1'b1;
         switched_q    <= 1'b1;
       end else if (fin_q == FinHigh && fin_realign_q) begin
         cycle_start_q <= {fin_base_q[63:32] + 32'hFFFF_FFFF + {31'd0, fin_carry_q}, fin_low_q};
         cycle_carry_q <= 1'b0;
-        eng_q         <= EngLoad;
+        entry_end_q   <= '0;
+        find_switch_q <= 1'b0;
+        next_wrap_q   <= 1'b0;
+        eng_q         <= EngQuery;
         catching_q    <= 1'b1;
       end else begin
         unique case (eng_q)
           EngOff: ;
 
-          // Entry -1 of a fresh cycle, so that entry 0 is prefetched
-          EngLoad: begin
-            entry_end_q  <= '0;
-            next_index_q <= '0;
-            next_sum_q   <= '0;
-            eng_q        <= EngFetch;
-          end
+          EngQuery: eng_q <= EngLook;
 
-          EngFetch: begin
-            if (engine_read) begin
-              eng_q <= EngSum;
+          EngLook: begin
+            if (found_valid) begin
+              if (!found_miss) begin
+                eng_q <= EngSum;
+              end else if (find_switch_q) begin
+                // Realigned by the remainder engine
+                eng_q <= EngOff;
+              end else begin
+                // The position passed the cycle end during the lookup
+                {cycle_carry_q, cycle_start_q[31:0]} <= {1'b0, cycle_start_q[31:0]} +
+                                                        {1'b0, oper_cycle_q};
+                eng_q <= EngQuery;
+              end
             end
           end
 
-          // The next entry starts where the current one ends
+          // The entry starts where the one before it ends
           EngSum: begin
-            next_gates_q <= engine_rdata.gates;
-            next_runs_q  <= runs_read_data;
-            next_sum_q   <= {1'b0, next_sum_q[31:0]} + {1'b0, engine_rdata.interval};
-            next_start_q <= cycle_start_q[31:0] + entry_end_q;
-            eng_q        <= EngClamp;
+            next_gates_q <= list_slot.gates;
+            next_end_q <= list_slot.end_ns;
+            next_runs_q <= runs_read_data;
+            next_start_q <= cycle_start_q[31:0] + (next_wrap_q ? oper_cycle_q : list_slot.start_ns);
+            eng_q <= EngClose;
           end
 
-          // The last entry, and any entry that reaches it, ends at the cycle time
-          EngClamp: begin
-            if (next_sum_q[32] || (next_sum_q[31:0] >= oper_cycle_q) ||
-                ({1'b0, next_index_q} == oper_length_q - 1'b1)) begin
-              next_end_q <= oper_cycle_q;
-            end else begin
-              next_end_q <= next_sum_q[31:0];
-            end
+          EngClose: begin
             for (int c = 0; c < Classes; c++) begin
               next_close_q[c] <= next_start_q + next_runs_q[c];
             end
@@ -523,11 +557,10 @@ module abt_egate_gcl
                 {cycle_carry_q, cycle_start_q[31:0]} <= {1'b0, cycle_start_q[31:0]} +
                                                         {1'b0, oper_cycle_q};
               end
-              next_index_q <= (next_end_q == oper_cycle_q) ? '0 : next_index_q + 1'b1;
-              next_sum_q   <= (next_end_q == oper_cycle_q) ? '0 : {1'b0, next_end_q};
-              eng_q        <= EngFetch;
-            end else if (pos_fresh_q) begin
-              catching_q <= 1'b0;
+              // The entry after this one, in the next cycle if this one ends it
+              next_wrap_q <= (next_end_q == oper_cycle_q);
+              catching_q  <= 1'b0;
+              eng_q       <= EngLook;
             end
           end
 
@@ -537,16 +570,164 @@ module abt_egate_gcl
     end
   end
 
-  // With the list off, or none yet, every gate is open for ever
-  logic active;
+  // With the list off, or none yet, every gate is open for ever. While the
+  // running entry is being found only gates that never close are open.
+  logic               active;
+  logic [Classes-1:0] run_gates;
+  logic [Classes-1:0] run_never;
 
-  assign active                              = enable_q && oper_valid_q;
-  assign gcl_settled                         = !catching_q;
-  assign gcl_gates                           = active ? gates_q : '1;
-  assign gcl_close                           = close_q;
-  assign gcl_close_never                     = active ? runs_never : '1;
-  assign gcl_longest                         = runs_longest;
-  assign gcl_longest_never                   = active ? runs_never : '1;
+  assign active    = enable_q && oper_valid_q;
+  assign run_never = active ? runs_never : '1;
+  assign run_gates = !active ? '1 : catching_q ? runs_never : gates_q;
+
+  // Bound of a pending switch. Until its instant is known we only know that
+  // it lies at least the margin after local time when the computation starts.
+  logic [    31:0] floor_q;
+  logic [     2:0] known_age_q;
+  logic            near_borrow_q;
+  logic [31:NearW] near_low_q;
+  logic [    32:0] near_low_diff;
+  logic [    31:0] near_switch_high_q;
+  logic [    31:0] near_local_high_q;
+  logic [    31:0] near_high_q;
+  logic [31:NearW] near_low_d_q;
+  logic            near_q;
+  logic            bound_known;
+  logic [    31:0] bound_ns;
+  logic            bound_apply;
+  logic            admin_ready;
+
+  assign near_low_diff = {1'b0, switch_time_q[31:0]} - {1'b0, local_q[31:0]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      floor_q            <= '0;
+      known_age_q        <= '0;
+      near_borrow_q      <= 1'b0;
+      near_low_q         <= '0;
+      near_switch_high_q <= '0;
+      near_local_high_q  <= '0;
+      near_high_q        <= '0;
+      near_low_d_q       <= '0;
+      near_q             <= 1'b0;
+    end else begin
+      if (!(rem_start && !rem_for_realign) && (switch_calc_q || change || step)) begin
+        floor_q <= local_q[31:0] + SwitchMarginNs;
+      end
+
+      // Distance to the instant, in halves over three clocks
+      known_age_q <= switch_known_q ? {known_age_q[1:0], 1'b1} : '0;
+      near_borrow_q <= near_low_diff[32];
+      near_low_q <= near_low_diff[31:NearW];
+      near_switch_high_q <= switch_time_q[63:32];
+      near_local_high_q <= local_q[63:32];
+      near_high_q <= near_switch_high_q - near_local_high_q - {31'd0, near_borrow_q};
+      near_low_d_q <= near_low_q;
+      near_q <= ((near_high_q == '0) && (near_low_d_q == '0)) ||
+                ((near_high_q == '1) && (near_low_d_q == '1));
+    end
+  end
+
+  assign bound_known = switch_known_q && (known_age_q == '1);
+  assign bound_ns    = bound_known ? switch_time_q[31:0] : floor_q;
+  assign bound_apply = enable_q && pending_q && (!bound_known || near_q);
+  assign admin_ready = bound_known && runs_done;
+
+  // Close of each class across the switch: a gate still open at the instant
+  // closes where the new list first closes it
+  logic [Classes-1:0][31:0] close_rel_a_q;
+  logic [Classes-1:0][31:0] close_a_q;
+  logic [Classes-1:0][31:0] new_close_a_q;
+  logic [Classes-1:0]       new_never_a_q;
+  logic [Classes-1:0]       old_never_a_q;
+  logic [       31:0]       bound_rel_a_q;
+  logic                     apply_a_q;
+  logic [Classes-1:0][31:0] close_out_q;
+  logic [Classes-1:0]       never_out_q;
+  logic [Classes-1:0]       open_at_bound;
+
+  // Times relative to now, within 2^31 ns either way
+  function automatic logic not_before(input logic [31:0] later, input logic [31:0] earlier);
+    return $signed(later) >= $signed(earlier);
+  endfunction
+
+  for (genvar c = 0; c < Classes; c++) begin : g_bound
+    assign open_at_bound[c] = old_never_a_q[c] || not_before(close_rel_a_q[c], bound_rel_a_q);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      close_rel_a_q <= '0;
+      close_a_q     <= '0;
+      new_close_a_q <= '0;
+      new_never_a_q <= '0;
+      old_never_a_q <= '1;
+      bound_rel_a_q <= '0;
+      apply_a_q     <= 1'b0;
+      close_out_q   <= '0;
+      never_out_q   <= '1;
+    end else begin
+      bound_rel_a_q <= bound_ns - local_q[31:0];
+      apply_a_q     <= bound_apply;
+      old_never_a_q <= run_never;
+      for (int c = 0; c < Classes; c++) begin
+        close_rel_a_q[c] <= close_q[c] - local_q[31:0];
+        close_a_q[c]     <= close_q[c];
+        new_close_a_q[c] <= bound_ns + (admin_ready ? admin_first[c] : 32'd0);
+        new_never_a_q[c] <= admin_ready && admin_never[c];
+      end
+
+      for (int c = 0; c < Classes; c++) begin
+        if (apply_a_q && open_at_bound[c]) begin
+          close_out_q[c] <= new_close_a_q[c];
+          never_out_q[c] <= new_never_a_q[c];
+        end else begin
+          close_out_q[c] <= close_a_q[c];
+          never_out_q[c] <= old_never_a_q[c];
+        end
+      end
+    end
+  end
+
+  // Close times lag the gates by two clocks, which only ever shortens a
+  // window, so selection waits as long after a switch or a step
+  logic [1:0] catching_d_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      catching_d_q <= '1;
+    end else begin
+      catching_d_q <= {catching_d_q[0], catching_q};
+    end
+  end
+
+  // Longest windows: with a switch pending a head is kept if either list
+  // can take it, and nothing is dropped until the new list is known
+  logic [Classes-1:0][31:0] longest_q;
+  logic [Classes-1:0]       longest_never_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      longest_q       <= '0;
+      longest_never_q <= '1;
+    end else begin
+      for (int c = 0; c < Classes; c++) begin
+        if (pending_q && runs_done && (admin_longest[c] > runs_longest[c])) begin
+          longest_q[c] <= admin_longest[c];
+        end else begin
+          longest_q[c] <= runs_longest[c];
+        end
+        longest_never_q[c] <= run_never[c] || (pending_q && (!runs_done || admin_never[c]));
+      end
+    end
+  end
+
+  assign gcl_settled                         = !catching_q && (catching_d_q == '0);
+  assign gcl_gates                           = run_gates;
+  assign gcl_close                           = close_out_q;
+  assign gcl_close_never                     = never_out_q;
+  assign gcl_longest                         = longest_q;
+  assign gcl_longest_never                   = longest_never_q;
 
   assign egate_csr_qbv_status.oper_bank      = oper_bank_q;
   assign egate_csr_qbv_status.change_pending = pending_q;
@@ -555,6 +736,6 @@ module abt_egate_gcl
 
   // The list runs on whole nanoseconds, and a step is seen by its strobe
   logic unused_gcl;
-  assign unused_gcl = ^{tbase_local_time.frac, tbase_step.size};
+  assign unused_gcl = ^{tbase_local_time.frac, tbase_step.size, near_low_diff[NearW-1:0]};
 
 endmodule

@@ -20,4 +20,12 @@ package abt_egate_pkg;
     logic        vlan;
   } abt_egate_frame_t;
 
+  // One gate list entry as the run pass and the cycle engine read it
+  typedef struct packed {
+    logic [7:0]  gates;
+    logic [31:0] interval;
+    logic [31:0] start_ns;  // offset into the cycle
+    logic [31:0] end_ns;
+  } abt_egate_slot_t;
+
 endpackage

@@ -1,18 +1,24 @@
 // Open runs of a gate list. When a change is requested we turn the admin
 // list into a table that gives, for every entry and class, how long the gate
 // stays open from the entry's start, including the entries that follow it
-// and the next cycle. One forward pass finds each entry's real duration, a
+// and the next cycle. One forward pass finds each entry's end offset, a
 // backward pass finds the run that wraps past the list end, and a second
 // backward pass writes the table and the longest run of every class.
 module abt_egate_runs
   import abt_pkg::*;
+  import abt_egate_pkg::*;
 (
     input logic clk,
     input logic rst_n,
 
-    input logic                          gcl_ram_write,
-    input logic            [QbvIndexW:0] gcl_ram_addr,
-    input abt_gate_entry_t               gcl_ram_data,
+    // Admin list, read one clock after the address unless the engine
+    // takes the port
+    output logic            [QbvIndexW:0] runs_list_addr,
+    input  logic                          runs_list_stall,
+    input  abt_egate_slot_t               runs_list_slot,
+    output logic                          runs_end_write,
+    output logic            [QbvIndexW:0] runs_end_addr,
+    output logic            [       31:0] runs_end_ns,
 
     input  logic               runs_start,
     input  logic               runs_bank,
@@ -28,12 +34,17 @@ module abt_egate_runs
     // Longest runs, moved to the oper side by a switch
     input  logic                     runs_switch,
     output logic [Classes-1:0][31:0] runs_longest,
-    output logic [Classes-1:0]       runs_never
+    output logic [Classes-1:0]       runs_never,
+
+    // The admin list once done: its runs from the cycle start, its longest
+    // runs and the classes it never closes
+    output logic [Classes-1:0][31:0] runs_admin_first,
+    output logic [Classes-1:0][31:0] runs_admin_longest,
+    output logic [Classes-1:0]       runs_admin_never
 );
 
   localparam int unsigned TableDepth = 2 * QbvEntries;
   localparam int unsigned TableW = Classes * 32;
-  localparam int unsigned EntryW = $bits(abt_gate_entry_t);
   localparam logic [31:0] RunMax = 32'h7FFF_FFFF;
 
   typedef enum logic [2:0] {
@@ -55,61 +66,27 @@ module abt_egate_runs
     logic [Classes-1:0] gates;
   } run_slot_t;
 
-  run_state_e                            state_q;
-  run_pass_e                             pass_q;
-  logic                                  bank_q;
-  logic            [QbvIndexW-1:0]       index_q;
-  logic            [         31:0]       start_q;
-  logic                                  ended_q;
-  logic            [         32:0]       sum_q;
-  logic            [  Classes-1:0][31:0] acc_q;
-  logic            [  Classes-1:0]       open_all_q;
-  logic            [  Classes-1:0][31:0] longest_q;
-  logic                                  done_q;
-  run_slot_t                             slot_q;
-  logic            [  Classes-1:0][31:0] oper_longest_q;
-  logic            [  Classes-1:0]       oper_never_q;
+  run_state_e                       state_q;
+  run_pass_e                        pass_q;
+  logic                             bank_q;
+  logic       [QbvIndexW-1:0]       index_q;
+  logic       [         31:0]       start_q;
+  logic                             ended_q;
+  logic       [         32:0]       sum_q;
+  logic       [  Classes-1:0][31:0] acc_q;
+  logic       [  Classes-1:0]       open_all_q;
+  logic       [  Classes-1:0][31:0] longest_q;
+  logic                             done_q;
+  run_slot_t                        slot_q;
+  logic       [  Classes-1:0][31:0] oper_longest_q;
+  logic       [  Classes-1:0]       oper_never_q;
 
-  // Gate list copy, separate from the engine's because both read at once
-  logic                                  list_read;
-  abt_gate_entry_t                       list_rdata;
-
-  assign list_read = (state_q == RunRead) && (pass_q == PassDuration) && !gcl_ram_write;
-
-  abt_ram_sp #(
-      .Depth(TableDepth),
-      .Width(EntryW)
-  ) u_list_ram (
-      .clk  (clk),
-      .en   (gcl_ram_write | list_read),
-      .we   (gcl_ram_write),
-      .addr (gcl_ram_write ? gcl_ram_addr : {bank_q, index_q}),
-      .wdata(gcl_ram_data),
-      .rdata(list_rdata)
-  );
-
-  // Durations of the entries being processed
-  logic      slot_en;
-  logic      slot_we;
-  run_slot_t slot_wdata;
-  run_slot_t slot_rdata;
-
-  assign slot_en = ((state_q == RunRead) && (pass_q != PassDuration)) ||
-                   ((state_q == RunWrite) && (pass_q == PassDuration));
-  assign slot_we = (state_q == RunWrite);
-  assign slot_wdata = slot_q;
-
-  abt_ram_sp #(
-      .Depth(QbvEntries),
-      .Width($bits(run_slot_t))
-  ) u_slot_ram (
-      .clk  (clk),
-      .en   (slot_en),
-      .we   (slot_we),
-      .addr (index_q),
-      .wdata(slot_wdata),
-      .rdata(slot_rdata)
-  );
+  // The forward pass leaves each entry's end offset beside the entry, and
+  // the backward passes take durations from those offsets
+  assign runs_list_addr = {bank_q, index_q};
+  assign runs_end_write = (state_q == RunWrite) && (pass_q == PassDuration);
+  assign runs_end_addr  = {bank_q, index_q};
+  assign runs_end_ns    = start_q;
 
   // Run table, both banks
   logic                     table_write;
@@ -172,17 +149,17 @@ module abt_egate_runs
           RunIdle: ;
 
           RunRead: begin
-            if (pass_q != PassDuration || list_read) begin
+            if (!runs_list_stall) begin
               state_q <= RunWait;
             end
           end
 
           RunWait: begin
+            slot_q.gates <= runs_list_slot.gates;
             if (pass_q == PassDuration) begin
-              slot_q.gates <= list_rdata.gates;
-              sum_q        <= {1'b0, start_q} + {1'b0, list_rdata.interval};
+              sum_q <= {1'b0, start_q} + {1'b0, runs_list_slot.interval};
             end else begin
-              slot_q <= slot_rdata;
+              slot_q.duration <= runs_list_slot.end_ns - runs_list_slot.start_ns;
             end
             state_q <= RunCompute;
           end
@@ -234,21 +211,17 @@ module abt_egate_runs
                     index_q <= index_q + 1'b1;
                   end
                 end
-                PassWrap: begin
-                  if (index_q == '0) begin
+                // Both backward passes walk down to entry 0
+                default: begin
+                  if (index_q != '0) begin
+                    index_q <= index_q - 1'b1;
+                  end else if (pass_q == PassWrap) begin
                     // acc now holds the run from entry 0 up to its first close
                     pass_q  <= PassTable;
                     index_q <= QbvIndexW'(runs_list_length - 1'b1);
                   end else begin
-                    index_q <= index_q - 1'b1;
-                  end
-                end
-                default: begin
-                  if (index_q == '0) begin
                     state_q <= RunIdle;
                     done_q  <= 1'b1;
-                  end else begin
-                    index_q <= index_q - 1'b1;
                   end
                 end
               endcase
@@ -261,8 +234,11 @@ module abt_egate_runs
     end
   end
 
-  assign runs_done    = done_q;
-  assign runs_longest = oper_longest_q;
-  assign runs_never   = oper_never_q;
+  assign runs_done          = done_q;
+  assign runs_longest       = oper_longest_q;
+  assign runs_never         = oper_never_q;
+  assign runs_admin_first   = acc_q;
+  assign runs_admin_longest = longest_q;
+  assign runs_admin_never   = open_all_q;
 
 endmodule

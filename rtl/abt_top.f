@@ -22,6 +22,8 @@ rtl/abt_csr_table.sv
 rtl/abt_csr_time.sv
 rtl/abt_egate.sv
 rtl/abt_egate_gcl.sv
+rtl/abt_egate_list.sv
+rtl/abt_egate_lookup.sv
 rtl/abt_egate_queue.sv
 rtl/abt_egate_remainder.sv
 rtl/abt_egate_runs.sv

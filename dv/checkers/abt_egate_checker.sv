@@ -42,7 +42,18 @@ module abt_egate_checker
     input logic       ready_push,
     input logic       ready_push_ready,
     input logic [7:0] head_valid,
-    input logic [7:0] queue_empty
+    input logic [7:0] queue_empty,
+
+    // Gate list lookup
+    input logic        lookup_query,
+    input logic        lookup_flush,
+    input logic        lookup_found,
+    input logic        lookup_miss,
+    input logic [31:0] lookup_pos,
+    input logic [31:0] lookup_cycle,
+    input logic        engine_read,
+    input logic [31:0] slot_start,
+    input logic [31:0] slot_end
 );
 
   logic handshake;
@@ -131,6 +142,22 @@ module abt_egate_checker
   a_head_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) (head_valid & queue_empty) == '0);
 
+  // A lookup answers three clocks after its query
+  a_lookup_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lookup_found |-> $past(lookup_query, 3));
+  a_lookup_answer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lookup_query && !lookup_flush ##1 !lookup_flush ##1 !lookup_flush |=> lookup_found);
+
+  // The entry found contains the position, and a miss lies past the cycle
+  a_lookup_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    engine_read |=> (slot_start <= $past(lookup_pos)) && ($past(lookup_pos) < slot_end));
+  a_lookup_miss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lookup_found && lookup_miss |-> lookup_pos >= lookup_cycle);
+
   // Inputs are not held off for long
   a_seq_stall :
   assert property (@(posedge clk) disable iff (!rst_n || !init_done)
@@ -173,6 +200,15 @@ bind abt_egate abt_egate_checker u_abt_egate_checker (
     .ready_push            (u_tx.ready_in_valid),
     .ready_push_ready      (u_tx.ready_in_ready),
     .head_valid            (u_queue.head_valid_q),
-    .queue_empty           (u_queue.empty_q)
+    .queue_empty           (u_queue.empty_q),
+    .lookup_query          (u_gcl.query_valid),
+    .lookup_flush          (u_gcl.query_flush),
+    .lookup_found          (u_gcl.found_valid),
+    .lookup_miss           (u_gcl.found_miss),
+    .lookup_pos            (u_gcl.u_lookup.query_pos_q),
+    .lookup_cycle          (u_gcl.oper_cycle_q),
+    .engine_read           (u_gcl.engine_read),
+    .slot_start            (u_gcl.list_slot.start_ns),
+    .slot_end              (u_gcl.list_slot.end_ns)
 );
 // verilator lint_on SYNCASYNCNET

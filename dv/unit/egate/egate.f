@@ -6,6 +6,8 @@ rtl/ram_models/fakeram7_2048x39.sv
 rtl/ram_models/fakeram7_256x256.sv
 rtl/ram_models/fakeram7_256x32.sv
 rtl/abt_egate_pkg.sv
+rtl/abt_egate_list.sv
+rtl/abt_egate_lookup.sv
 rtl/abt_egate_remainder.sv
 rtl/abt_egate_runs.sv
 rtl/abt_egate_gcl.sv

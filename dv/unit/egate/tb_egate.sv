@@ -58,6 +58,7 @@ module tb_egate;
       sched_off_q     <= '0;
       time_loads_done <= time_loads;
     end else if (step_requests != steps_done) begin
+      step_cyc   <= cyc;
       time_acc_q <= time_acc_q + {56'd0, incr_q} + step96;
       if (step96[95]) begin
         sched_off_q <= sched_off_q - step96;
@@ -68,6 +69,12 @@ module tb_egate;
       time_acc_q <= time_acc_q + {56'd0, incr_q};
     end
   end
+
+  // Accumulator of the last 1,024 clocks, as seen at each edge
+  logic [95:0] acc_ring[1024];
+  longint      step_cyc = -1;
+
+  always @(posedge clk) acc_ring[cyc%1024] <= time_acc_q;
 
   task automatic set_time(input longint unsigned ns);
     time_load_ns = ns;
@@ -503,6 +510,77 @@ module tb_egate;
 
   gate_model_c         gate_model;
   longint              gate_check_after;  // local ns before which starts are not checked
+
+  // Once settled, the engine shows the entry that local time was in three
+  // clocks earlier, and the close instant of every class open in it. We
+  // check only where no entry boundary lies in the last 30 ns.
+  bit                  gate_monitor = 1;
+  int                  gate_samples = 0;
+
+  always @(posedge clk) begin
+    bit     model_on;
+    longint t;
+    longint cs_new;
+    longint cs_old;
+    int     i_new;
+    int     i_old;
+    model_on = 1'b0;
+    if (gate_model != null) model_on = gate_model.active;
+    // The step edge moves local time before the engine has seen the step
+    if (rst_n && gate_monitor && model_on && u_dut.u_gcl.gcl_settled && u_dut.u_gcl.active &&
+        cyc > step_cyc + 2) begin
+      t      = longint'(local_time.ns);
+      cs_new = gate_model.cycle_start(t - 6);
+      cs_old = gate_model.cycle_start(t - 30);
+      i_new  = gate_model.entry_at(t - 6 - cs_new);
+      i_old  = gate_model.entry_at(t - 30 - cs_old);
+      if (cs_new == cs_old && i_new == i_old) begin
+        gate_samples++;
+        if (u_dut.u_gcl.gates_q != gate_model.gates[i_new]) begin
+          $display("ERROR: gates at %0d ns expected %02x (entry %0d) seen %02x", t,
+                   gate_model.gates[i_new], i_new, u_dut.u_gcl.gates_q);
+          errors++;
+        end else begin
+          for (int c = 0; c < 8; c++) begin
+            longint close;
+            if (!gate_model.gates[i_new][c]) continue;
+            close = gate_model.close_after(t - 6, c);
+            if (close >= 0 && 32'(close) != u_dut.u_gcl.close_q[c]) begin
+              $display("ERROR: class %0d close at %0d ns expected %0d seen %0d", c, t, 32'(close),
+                       u_dut.u_gcl.close_q[c]);
+              errors++;
+              break;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Lookups that find the running entry: position, the entry found and the
+  // clocks until selection may use it
+  longint              find_cyc = -1;
+  longint              find_pos;
+  int                  find_index;
+  bit                  find_waiting = 0;
+  longint              find_settle_cyc;
+  int                  finds = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_gcl.query_valid && !u_dut.u_gcl.advance) begin
+      find_cyc     <= cyc;
+      find_pos     <= longint'(u_dut.u_gcl.query_pos);
+      find_index   <= -1;
+      find_waiting <= 1'b1;
+      finds        <= finds + 1;
+    end else if (rst_n && find_waiting) begin
+      if (u_dut.u_gcl.engine_read && find_index < 0) find_index <= int'(u_dut.u_gcl.found_index);
+      if (u_dut.u_gcl.gcl_settled) begin
+        find_settle_cyc <= cyc;
+        find_waiting    <= 1'b0;
+      end
+    end
+  end
 
   // ------------------------------------------------------------------
   // Ethernet egress monitor
@@ -1673,6 +1751,232 @@ module tb_egate;
     end
   endtask
 
+  // Lookup of the running entry in a 64-entry list. Every entry has its own
+  // gate pattern, so the monitor tells entries apart.
+  longint look_ends[64];
+
+  function automatic void look_list(int zeros, int long_entry_ns);
+    longint sum = 0;
+    for (int i = 0; i < 64; i++) begin
+      list_gates[i] = 8'(i * 37 + 11);
+      if (i < zeros) list_iv[i] = 0;
+      else if (i == 0 || i == 31 || i == 63) list_iv[i] = long_entry_ns;
+      else list_iv[i] = $urandom_range(300, 700);
+      sum += list_iv[i];
+      look_ends[i] = sum;
+    end
+  endfunction
+
+  // A step whose realignment looks up exactly local ns target. The lookup
+  // takes local time a fixed number of clocks after the step edge, measured
+  // on the step before.
+  longint find_lag = -1;
+
+  task automatic step_to(longint target);
+    logic [95:0] acc_now;
+    logic [95:0] step96;
+    @(negedge clk);
+    acc_now = time_acc_q;
+    step96 = {target[63:0], 32'h8000_0000} - acc_now - 96'(find_lag) * {56'd0, incr_q};
+    step_size = 80'($signed(step96) >>> 16);
+    step_requests++;
+    @(posedge clk);
+    last_step_cyc = cyc;
+    @(posedge clk);
+  endtask
+
+  task automatic await_find(string what, int expect_index, longint expect_pos);
+    longint start = cyc;
+    while ((find_waiting || find_cyc < last_step_cyc) && cyc < start + 2000) @(posedge clk);
+    if (find_waiting || find_cyc < last_step_cyc) begin
+      $display("ERROR: %s: lookup expected seen none", what);
+      errors++;
+      return;
+    end
+    // Latency from the step edge: remainder, then the lookup
+    find_lag = find_cyc - 1 - step_cyc;
+    $display("%s: position %0d found entry %0d, settled %0d clocks after the lookup started", what,
+             find_pos, find_index, find_settle_cyc - find_cyc);
+    if (expect_pos >= 0 && find_pos != expect_pos) begin
+      $display("ERROR: %s: lookup position expected %0d seen %0d", what, expect_pos, find_pos);
+      errors++;
+    end
+    if (expect_index >= 0 && find_index != expect_index) begin
+      $display("ERROR: %s: entry expected %0d seen %0d", what, expect_index, find_index);
+      errors++;
+    end
+    if (find_settle_cyc - find_cyc > 9) begin
+      $display("ERROR: %s: lookup to settled expected <= 9 clocks seen %0d", what,
+               find_settle_cyc - find_cyc);
+      errors++;
+    end
+  endtask
+
+  task automatic test_lookup();
+    longint t_req;
+    longint sw;
+    longint base;
+    longint cycle;
+    longint cs;
+    int     targets[3] = '{0, 31, 63};
+    eth_duty   = 45;
+    eth_paced  = 1;
+    gate_model = new();
+    qbv_ctl.enable <= 1'b1;
+
+    // Steps into the first, a middle and the last entry, forward and back
+    look_list(0, 3000);
+    cycle = look_ends[63];
+    load_list(64);
+    change_request(0, int'(cycle), 64, t_req);
+    sw = expected_switch(0, cycle, t_req);
+    await_switch(sw, 40000);
+    gate_model.load(sw, cycle, 64, list_gates, list_iv);
+    wait_cycles(200);
+    do_step(100000);
+    await_find("calibration step", -1, -1);
+    for (int n = 0; n < 6; n++) begin
+      int     k = targets[n%3];
+      longint start = (k == 0) ? 0 : look_ends[k-1];
+      longint ahead = (n < 3) ? 100000 : -100000;
+      wait_cycles(300);
+      cs = gate_model.cycle_start(longint'(local_time.ns) + ahead);
+      step_to(cs + start + 1500);
+      await_find($sformatf("step %0d ns into entry %0d", ahead, k), k, start + 1500);
+      traffic(10, 400, 0, 30);
+    end
+
+    // A step onto the end of entry 31: the lookup sees a position equal to
+    // that end and must take entry 32
+    wait_cycles(300);
+    cs = gate_model.cycle_start(longint'(local_time.ns) + 50000);
+    step_to(cs + look_ends[31]);
+    await_find("step onto the end of entry 31", 32, look_ends[31]);
+    wait_drained(100000);
+
+    // Switches into the first, a middle and the last entry. The entries in
+    // front of it have interval 0, so the new cycle starts in it.
+    foreach (targets[n]) begin
+      int k = targets[n];
+      look_list(k, 1200);
+      cycle = look_ends[63];
+      load_list(64);
+      base = longint'(local_time.ns) + 30000;
+      change_request(base, int'(cycle), 64, t_req);
+      sw = expected_switch(base, cycle, t_req);
+      await_switch(sw, 40000);
+      gate_model.load(sw, cycle, 64, list_gates, list_iv);
+      while (find_waiting || find_cyc < cyc - 20) @(posedge clk);
+      $display("switch into entry %0d: position %0d found entry %0d, settled %0d clocks after", k,
+               find_pos, find_index, find_settle_cyc - find_cyc);
+      if (find_index != k || find_settle_cyc - find_cyc > 9) begin
+        $display("ERROR: switch found entry %0d in %0d clocks expected entry %0d in <= 9", find_index,
+                 find_settle_cyc - find_cyc, k);
+        errors++;
+      end
+      wait_cycles(3000);
+    end
+    if (gate_samples < 10000) begin
+      $display("ERROR: gate monitor samples expected >= 10000 seen %0d", gate_samples);
+      errors++;
+    end
+  endtask
+
+  // A 9,212-byte frame of class 0 is ready 3 us before a switch instant W,
+  // with class 0 open in the running list. It needs 7,518 ns with the start
+  // allowance. The new list closes class 0 at W, at W + 3 us, or at
+  // W + 10 us. Only in the last case may it start before W.
+  task automatic test_switch_guard();
+    longint t_req;
+    longint sw;
+    longint base;
+    longint close;
+    longint wire_ns;
+    frame_c jumbo;
+    frame_c big;
+    int     open_ns[3] = '{0, 3000, 10000};
+    eth_duty   = 45;
+    eth_paced  = 1;
+    gate_model = new();
+    qbv_ctl.enable <= 1'b1;
+
+    // Running list: class 0 always open, class 1 open 3 us in 20 us
+    list_gates[0] = 8'hFF;
+    list_iv[0] = 3000;
+    list_gates[1] = 8'hFD;
+    list_iv[1] = 17000;
+    load_list(2);
+    change_request(0, 20000, 2, t_req);
+    sw = expected_switch(0, 20000, t_req);
+    await_switch(sw, 40000);
+    gate_model.load(sw, 20000, 2, list_gates, list_iv);
+
+    foreach (open_ns[n]) begin
+      // New list: class 0 open for open_ns from the cycle start, then shut
+      // for 2 us, then open for 10 us; class 1 open throughout
+      if (open_ns[n] == 0) begin
+        list_gates[0] = 8'hFE;
+        list_iv[0] = 2000;
+        list_gates[1] = 8'hFF;
+        list_iv[1] = 10000;
+        list_gates[2] = 8'hFE;
+        list_iv[2] = 8000;
+      end else begin
+        list_gates[0] = 8'hFF;
+        list_iv[0] = open_ns[n];
+        list_gates[1] = 8'hFE;
+        list_iv[1] = 2000;
+        list_gates[2] = 8'hFF;
+        list_iv[2] = 18000 - open_ns[n];
+      end
+      load_list(3);
+      base = longint'(local_time.ns) + 30000;
+      change_request(base, 20000, 3, t_req);
+      sw = expected_switch(base, 20000, t_req);
+
+      // A class 1 frame too long for the running list but not for the new
+      // one waits for the switch instead of being dropped
+      if (n == 0) begin
+        big = make_frame(5000, 1, 0, 0);
+        send_seq(big);
+      end
+
+      while (longint'(local_time.ns) < sw - 3000) @(posedge clk);
+      jumbo = make_frame(9212, 0, 0, 0);
+      send_seq(jumbo);
+      await_switch(sw, 40000);
+      gate_model.load(sw, 20000, 3, list_gates, list_iv);
+      wait_drained(100000);
+
+      wire_ns = (4 * (9212 + 24) + 4) / 5;
+      close = (open_ns[n] == 0) ? sw + 12000 : (longint'(jumbo.start_local.ns) < sw) ? sw + open_ns[n] :
+          sw + open_ns[n] + 12000;
+      $display("new list open %0d ns at W: jumbo started %0d ns from W, ends %0d ns before its close",
+               open_ns[n], longint'(jumbo.start_local.ns) - sw,
+               close - longint'(jumbo.start_local.ns) - wire_ns);
+      if (longint'(jumbo.start_local.ns) + wire_ns > close) begin
+        $display("ERROR: jumbo end expected by %0d seen %0d", close,
+                 longint'(jumbo.start_local.ns) + wire_ns);
+        errors++;
+      end
+      if ((longint'(jumbo.start_local.ns) < sw) != (open_ns[n] == 10000)) begin
+        $display("ERROR: jumbo start before W expected %0d seen %0d", open_ns[n] == 10000,
+                 longint'(jumbo.start_local.ns) < sw);
+        errors++;
+      end
+      if (n == 0 && longint'(big.start_local.ns) < sw) begin
+        $display("ERROR: 5,000-byte class 1 frame start expected after W seen %0d ns before",
+                 sw - longint'(big.start_local.ns));
+        errors++;
+      end
+      wait_cycles(3000);
+    end
+    if (drop_pulses != 0) begin
+      $display("ERROR: drops expected 0 seen %0d", drop_pulses);
+      errors++;
+    end
+  endtask
+
   // Start-up: the closing beat, then ordinary frames
   task automatic test_startup();
     eth_duty = 70;
@@ -1720,6 +2024,8 @@ module tb_egate;
       "rate":         test_rate();
       "banks":        test_banks();
       "staging":      test_staging();
+      "lookup":       test_lookup();
+      "switch_guard": test_switch_guard();
       default: begin
         $display("ERROR: test name expected a known test seen %s", test_name);
         errors++;
