@@ -167,7 +167,7 @@ jump came after the frame took its acceptance time. A dropped frame leaves
 the bit as it is.
 
 The scrub must visit a stream often enough that the 32-bit difference is
-still exact when it looks. When the scrub has waited 12 cycles without a
+still exact when it looks. When 12 cycles have passed since the last scrub read without a
 free cycle, the commit port is refused until it has read, and the
 write-backs still in the pipeline hold it off for at most 4 more cycles. No
 more than 16 cycles pass without a scrub read, so every stream is read at
@@ -258,8 +258,11 @@ Outcomes where requests meet:
 * A frame that leaves s1 in the cycle in which the scrub sets its stream's
   bit: the frame does not see the bit, but its own difference is 2^16 or
   more as well, so the decision is the same.
-* A frame that forwards from s4 takes the stale bit that s4 leaves behind,
-  and a jump in the cycle it leaves s1 counts for it.
+* A frame that forwards from s4 takes the stale bit that s4 leaves behind.
+* A jump in the cycle a frame leaves s1 counts for that frame's decision,
+  because its previous acceptance came before the jump. The frame's own
+  acceptance time is taken after the jump, so its write-back still clears
+  the bit.
 * A jump and a write-back in the same cycle: the jump wins, because the
   frame took its time before it.
 
