@@ -374,7 +374,12 @@ The other 1,132 duplicates were dropped as duplicates. Every counter
 matched the model in every shard.
 
 hold_floor_record and hop_sched_reserve were run alone
-(``python3 dv/run_tests.py --list dv/top/tests.list --only NAME``). Run
+(``python3 dv/run_tests.py --list dv/top/tests.list --only NAME``), and
+hop_sched_reserve_long from the long list. The long run released all 20,001
+scheduled frames through 51 jumbo blocks (1,323 scheduled frames queued
+behind them, largest delay 2,660 cycles). Class 7 again held at most 1,570
+cells by the model's bound and at least 149 cells were free, so the
+reservation covers this case with no cells to spare. Run
 against two altered copies of the hold model, one without the floor and
 one that retires a record at its boundary plus its own offset,
 hold_floor_record fails on frames that the block dropped as late and the
