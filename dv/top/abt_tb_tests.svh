@@ -130,7 +130,7 @@ class abt_tests;
   endtask
 
   task finish();
-    foreach (envs[i]) envs[i].gates.report();
+    report_gates();
     abt_cover::report();
     $display("FIGURE errors = %0d", abt_log::errors);
     $display("FIGURE cycles = %0d", ctl.cb.cycle - start_cycle);

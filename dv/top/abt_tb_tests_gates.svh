@@ -45,6 +45,12 @@
                      $sformatf("still set at %s", abt_time_str(pending_seen)));
   endtask
 
+  // Kept out of finish(): a loop there clashes with the unnamed blocks of the extern test
+  // tasks in Verilator 5.052 (duplicate VARSCOPE)
+  function void report_gates();
+    foreach (envs[i]) envs[i].gates.report();
+  endfunction
+
   task require_cover(string point, string test);
     abt_log::check(abt_cover::hits.exists(point) && abt_cover::hits[point] > 0, $sformatf("cover point %s in %s", point, test),
                    "hit", "never");
