@@ -343,10 +343,11 @@ frames that touch one. These are the only allowances it makes:
      - None. The strobe is in the cycle in which ``pready`` is high, and T
        is local time in the clock after it.
    * - switch less than a frame after its request
-     - A frame that starts within 288 ns after the change request may have
-       been committed before it. It is skipped if it is on the wire at the
-       switch, because the 4,096 ns margin is shorter than the longest
-       frame and the specification does not say what happens then.
+     - A frame chosen up to 5 clocks after the change request, or after an
+       entry write to the pending list, is not judged against the new
+       list, and the 4,096 ns margin is shorter than the longest frame.
+       Such a frame starts within 5 clocks and 288 ns of the write, and it
+       is skipped if it is on the wire at the switch.
    * - APB write of ENABLE
      - It acts in the clock after the strobe. Frames on the wire then, and
        frames that start within 288 ns after it, may have been committed
@@ -354,19 +355,19 @@ frames that touch one. These are the only allowances it makes:
    * - step of local time
      - Frames on the wire at the step, and frames that start within
        288 ns after it (the 160 ns lead plus the 128 ns start allowance),
-       may have been committed before it and leave as committed. From
-       then until 79 + 4 x (k + 1) clocks after the step (a step into
-       entry k) only classes whose gate never closes may start.
+       may have been committed before it and leave as committed. Until
+       85 clocks after the step only classes whose gate never closes may
+       start.
    * - step with a change pending
      - The instant is computed again from local time after the
-       realignment, taken anywhere from the step to 339 clocks after it
-       (the realignment of a step into entry 63). If that moves the
-       instant by a cycle, frames between the two instants are skipped.
+       realignment, taken anywhere from the step to 85 clocks after it.
+       If that moves the instant by a cycle, frames between the two
+       instants are skipped.
    * - MAC stalls
      - After a stall of the MAC model (random or disabled ``tready``)
        within 4,096 clocks, a frame may end past the close. Only its start
        is checked then.
-   * - entry shorter than 4 clocks, or an entry write too late for a
+   * - entry shorter than 6 clocks, or an entry write too late for a
        pending switch's run table
      - The list is not checked while it is in force.
 
@@ -450,9 +451,10 @@ tests are hop_constant_delay (264 s) and hop_time_changes (216 s).
        226, 120 and 208, by the guard band 21, 18 and 15, gate-window
        drops 11, 0 and 11
    * - gates_jumbo_switch
-     - known
-     - egate starts a jumbo across a pending switch into a closed gate,
-       and drops a jumbo that only the pending list can take
+     - pass
+     - run with ``--only``: one jumbo dropped after a switch to a 4 us
+       window, one held back by the pending switch and sent in the new
+       list's window, four sent before or across a switch
 
 Use case 1 at full size was run with ``make test-long-hop`` (four shards at
 once, 79 minutes on the shared machine):

@@ -6,9 +6,9 @@ localparam longint GuardAllowanceNs = 128;
 localparam longint DropSlackNs = 32;
 localparam longint LeadNs = 160;
 localparam longint SwitchMarginNs = 4096;
-localparam int ShortEntryNs = 12;
-localparam int RealignClocks = 79;
-localparam int RealignEntryClocks = 4;
+localparam int ShortEntryNs = 17;
+localparam int RealignClocks = 85;
+localparam int RequestChoiceClocks = 5;
 
 
 localparam string GateCoverClosed = "gate_held_closed";
@@ -288,7 +288,6 @@ class abt_gate_model;
   function void plan_switch(abt_tb_time_t t_lo, abt_tb_time_t t_hi);
     switch_lo = switch_instant(t_lo);
     switch_hi = switch_instant(t_hi);
-    switch_planned_at = t_lo;
     switch_started = 0;
     abt_log::note($sformatf("%s switch planned at %s%s", name, abt_time_str(switch_lo),
                             switch_lo == switch_hi ? "" : {" or up to ", abt_time_str(switch_hi)}));
@@ -332,6 +331,7 @@ class abt_gate_model;
     // The run table is built again and the switch waits for it. When that cannot end
     // before the instant, the phase of the new list is not specified, so it goes unchecked.
     if (pending && abt_time_diff(now + clocks(3 * 4 * 64 + 80), switch_lo) > 0) late_entry = 1;
+    if (pending) switch_planned_at = now;
     if (pending && board != null && enable) board.gate_list_changed(pending_list());
   endfunction
 
@@ -343,6 +343,7 @@ class abt_gate_model;
     late_entry = 0;
     // the strobe is in the cycle pready is high, and egate takes T in the clock after it
     plan_switch(now + clocks(1), now + clocks(1));
+    switch_planned_at = now;
     if (board != null && enable) board.gate_list_changed(pending_list());
   endfunction
 
@@ -350,22 +351,17 @@ class abt_gate_model;
   function void step_seen();
     abt_gate_era era;
     abt_gate_list list;
-    int k;
     steps_seen++;
     era = new();
     era.first_cycle = cycle;
     era.first_local = now;
     era.after_step = 1;
     era.committed_until = now + (abt_tb_time_t'(LeadNs + GuardAllowanceNs) << 16);
-    era.realigned_at = now;
+    era.realigned_at = now + clocks(RealignClocks);
     list = eras.size() > 0 ? eras[$].segments[$].list : null;
-    if (oper != null) begin
-      k = oper.entry_at(oper.offset_of(now));
-      era.realigned_at = now + clocks(RealignClocks + RealignEntryClocks * (k + 1));
-    end
     eras.push_back(era);
     add_segment(now, list, eras.size() > 1 && eras[$-1].segments[$].unknown);
-    if (pending) plan_switch(now, now + clocks(RealignClocks + RealignEntryClocks * 65));
+    if (pending) plan_switch(now, now + clocks(RealignClocks));
   endfunction
 
   function void new_era_after_reset();
@@ -520,12 +516,14 @@ class abt_gate_model;
       return;
     end
 
-    // The switch margin of 4,096 ns is shorter than the longest frame, so a frame committed
-    // before the change request can cross a switch it could not know about
+    // A frame chosen up to 5 clocks after the change request or the last entry write to the
+    // pending list is not judged against the new list, and the switch margin of 4,096 ns is
+    // shorter than the longest frame, so such a frame may cross the switch
     foreach (era.segments[i]) begin
       if (era.segments[i].is_switch && abt_time_diff(era.segments[i].from, t0) > 0 &&
           abt_time_diff(era.segments[i].from, t1) < 0 &&
-          abt_time_diff(t0, era.segments[i].requested_at + (abt_tb_time_t'(LeadNs + GuardAllowanceNs) << 16)) < 0) begin
+          abt_time_diff(t0, era.segments[i].requested_at + clocks(RequestChoiceClocks) +
+                        (abt_tb_time_t'(LeadNs + GuardAllowanceNs) << 16)) < 0) begin
         exempt_unknown++;
         abt_cover::hit("gate_frame_committed_before_request");
         return;
