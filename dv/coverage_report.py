@@ -132,7 +132,10 @@ def read_exclusions():
         if text == "*":
             exclusions.append((path, None, reason))
             continue
-        found = [n for n, l in enumerate(source.read_text().splitlines(), 1) if l.strip() == text]
+        # Consecutive lines are written joined by a literal \n
+        wanted = [part.strip() for part in text.split("\\n")]
+        lines = [l.strip() for l in source.read_text().splitlines()]
+        found = [n + 1 for n in range(len(lines)) if lines[n:n + len(wanted)] == wanted]
         if len(found) != 1:
             raise ReportError(f"{EXCLUSIONS.name}:{number}: '{text}' found {len(found)} times "
                               f"in {path}, must be exactly once")
