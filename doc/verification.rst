@@ -333,6 +333,12 @@ simulation does. The mutants still build without coverage. Both targets
 take ``JOBS=N`` (``dv/run_tests.py --jobs``, the CPU count by default) to
 limit the builds and simulations that run at once on a shared machine.
 
+Note that a coverage build can draw a different random path than a plain
+build of the same test with the same seed (bufm_reset reset its block at
+cycle 177,940 on one and 184,019 on the other). A test must therefore pass
+on both. ``make test`` runs the coverage build, while ``dv/run_tests.py``
+without ``--coverage`` and the mutants run the plain one.
+
 What the figures count
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -384,6 +390,66 @@ nested in the statements they cover, so the header line of a function
 takes the whole function. Only code that no input can reach, functions
 that Verilator evaluates at elaboration, and the simulation models of the
 RAM macros may be excluded.
+
+Results
+~~~~~~~
+
+``make coverage JOBS=4`` was run once from an empty ``build/cov`` on a
+machine shared with other jobs (load average 35 to 60 on 8 cores). It built
+the 13 testbenches, ran the 102 tests (all passed) and reported in 50
+minutes, of which the builds took about 30. On a quiet machine this run is
+the ``make test`` step of CI, and the report alone takes a few seconds. A
+coverage build used 28% more CPU time than a plain build on bufm_random
+(29.1 s against 22.7 s).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Unit
+     - Lines
+     - Branches
+   * - parse
+     - 329 of 329, 100%
+     - 125 of 125, 100%
+   * - tbase
+     - 233 of 233, 100%
+     - 93 of 93, 100%
+   * - stamp
+     - 189 of 189, 100%
+     - 82 of 82, 100%
+   * - bufm
+     - 336 of 336, 100%
+     - 166 of 166, 100%
+   * - seq
+     - 160 of 160, 100%
+     - 60 of 60, 100%
+   * - hold
+     - 511 of 514, 99.4%
+     - 202 of 207, 97.6%
+   * - egate
+     - 619 of 626, 98.9%
+     - 246 of 260, 94.6%
+   * - csr
+     - 647 of 647, 100%
+     - 305 of 305, 100%
+   * - common (``rtl/common``)
+     - 35 of 35, 100%
+     - 26 of 26, 100%
+   * - Total
+     - 3,059 of 3,069, 99.7%
+     - 1,305 of 1,324, 98.6%
+
+There are 16 exclusions: the three RAM macro models, five constant
+functions and the defaults of eight state cases. All five cover properties
+of the checkers were hit. Of the 63 cover points, 62 were hit and
+``r2e_drop_DropNoBuffer`` was not, because no top-level test runs the
+radio-to-Ethernet buffer out of cells, so ``make coverage`` fails on that
+point. The missed lines and arms are in egate (the realign and switch
+paths of the gate-list finish, the carry into the upper word of the cycle
+start, and the run table's ended and saturated sums) and in hold (stale
+admission in the list and a few else arms). ``dv/coverage_report.py
+--missed`` lists them.
 
 Cover points
 ------------
