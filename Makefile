@@ -16,7 +16,7 @@ JOBS ?=
 TIMEOUT ?=
 RUN_FLAGS := $(if $(JOBS),--jobs $(JOBS)) $(if $(TIMEOUT),--timeout $(TIMEOUT))
 
-.PHONY: all ci lint test test-long elab coverage formal model synth mutants clean
+.PHONY: all ci lint test test-long test-long-hop elab coverage formal formal-long model synth pnr gates mutants clean
 
 all: ci
 
@@ -34,8 +34,14 @@ test:
 	python3 dv/run_tests.py --coverage $(RUN_FLAGS) --list $(TEST_LISTS)
 
 # Full-length runs of the use cases, outside CI
-test-long:
+test-long: test-long-hop
 	python3 dv/run_tests.py --list dv/top/long/tests.list --timeout 14400
+
+# Use case 1 at full size: 8 shards of fixed seeds, SHARD_JOBS at once, counts summed
+SHARD_JOBS ?= 4
+test-long-hop:
+	python3 dv/run_shards.py --shards 8 --jobs $(SHARD_JOBS) --frames 112000 --min-idle 100000 -- \
+	  +sched_mbps=4000 +len_max=512 +max_cycles=20000000
 
 elab:
 	@mkdir -p $(BUILD)/elab
@@ -47,11 +53,22 @@ coverage:
 formal:
 	bash dv/formal/run.sh
 
+# Proof tasks too slow for CI
+formal-long:
+	bash dv/formal/run.sh long
+
 model:
 	bash dv/model/run.sh
 
 synth:
 	bash syn/run_synth.sh
+
+# Layout at reduced sizes and the gate-level run, outside CI
+pnr:
+	bash syn/run_pnr.sh
+
+gates:
+	bash dv/gate/run.sh
 
 mutants:
 	python3 dv/mutants/run_mutants.py

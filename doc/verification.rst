@@ -26,8 +26,9 @@ There are two testbench tops that share one package (``dv/top``):
        each direction. Both ends load the same time in the same cycle.
 
 A test is chosen with ``+test=NAME``. ``+frames=N`` sizes the stimulus,
-``+seed=S`` changes the stimulus seed and ``+max_cycles=N`` sets the
-watchdog, which fails the test when it expires. Every generator draws from
+``+seed=S`` changes the stimulus seed (in ``abt_tb_hop`` also the seeds of
+the MAC and modem models) and ``+max_cycles=N`` sets the watchdog, which
+fails the test when it expires. Every generator draws from
 its own seeded xorshift generator, so a run repeats exactly.
 
 After the start-up load of the time the tests wait 25 us before traffic,
@@ -191,6 +192,17 @@ Tests
        class-7 reservation and no drop rule applies to them, so every one
        must be held and released, and no queue may overflow.
      - release figures
+   * - hold_floor_record
+     - Three -100 us steps with held frames of four streams arriving
+       between them, each raising the largest R, so that the third step
+       finds two records live and turns the oldest into the floor. Frames
+       follow with R below the floor (dropped as late), under the two
+       records and at the new offset. After the floor has retired, frames
+       at or below the oldest record's boundary, sent between its
+       boundary plus its own offset and its retire time, must still be
+       late. Release times and order per stream are checked against the
+       model's offset(R).
+     - floor drops, late frames under the oldest record
    * - hop_constant_delay
      - Use case 1 through the modem with bursts, duplicates, truncation,
        modem errors and rate changes.
@@ -215,11 +227,62 @@ Tests
      - Use case 5 across the hop, residence time from A's ingress stamp to
        B's egress, checked by the model and by tshark.
      - Sync frames checked
+   * - hop_sched_reserve
+     - The class-7 budget of the radio-to-Ethernet buffer. The modems
+       have a fixed 20 us delay and BRIDGE_DELAY is set from the measured
+       transit of a lone frame, so every frame is held for 272 us. A
+       sends 2 Gb/s of 65-byte scheduled frames and, from the second
+       140 us period on, 60-byte fillers of held best-effort streams
+       (class 0) from 10 to 110 us into each period. A held 9,212-byte
+       best-effort frame enters B's radio port at the start of every
+       period, stamped as if it had crossed with the minimum transit.
+       Sent through A it would hold A's scheduled frames back, and they
+       would reach B only after its block. Each jumbo leaves B at its S
+       and blocks the port while the shared pool holds two jumbos and 43
+       filler cells. No scheduled frame may be refused.
+     - class-7 cells (model), least free cells, refusals
+   * - gates_switch
+     - A 20 us list from a base in the past, then a switch to a 12 us list
+       on another grid while held frames (class 7) and best effort of
+       every other class flow. 4,000-byte class-1 frames and 9,212-byte
+       class-0 frames fit only the first list. Every frame inside its
+       windows, the switch instant, gate-window drops.
+     - frames checked, the three gate cover points (each must be hit)
+   * - gates_jumbo_switch
+     - A held 9,212-byte class-2 frame due 6 us or 9 us before a switch to
+       a list that closes class 2 at once. Due 6 us before, it must wait
+       and is then dropped (4 us window) or sent in the new list's 14 us
+       window. Due 9 us before, it leaves before the switch. Each round
+       switches back to the first list with another jumbo due 3 us
+       before. It must wait for that list when the 4 us window is in
+       force, and may cross the switch when both gates are open.
+     - guard band and drop cover points (must be hit)
+   * - gates_step
+     - A 10.3 us list running through a -100 us and a +100 us step, with
+       best effort queued behind closed gates at each step. A second list
+       is pending across the forward step, which passes its base.
+     - frames left as committed at a step, closed-gate cover point (must
+       be hit)
+   * - hop_gates
+     - Use case 1 traffic with 1 Gb/s scheduled and 2 Gb/s best effort
+       (60 to 9,212 bytes) through the modem, a list at B and a switch to
+       another list in mid-run.
+     - the three gate cover points (each must be hit)
 
 The CI list is ``dv/top/tests.list``. ``dv/top/long/tests.list`` holds the
-full-size runs. For use case 1 it sends 110,000 scheduled frames of 60 to
-512 bytes at 3 Gb/s and fails unless at least 100,000 of them were measured
-on an idle port (``+min_idle``).
+longer runs of the line-rate tests and of hop_sched_reserve.
+
+Use case 1 runs at full size with ``make test-long-hop``.
+``dv/run_shards.py`` builds the hop testbench with ``-O3`` and runs
+hop_constant_delay as eight shards of seeds 101 to 108, each with 14,000
+frames of 60 to 512 bytes at 4 Gb/s. ``--jobs`` sets how many shards run at
+once (``SHARD_JOBS``, 4 by default), and ``--jobs 1`` runs them one after
+another. Each shard makes every check of the CI test. The summing step then
+adds the shards' release counts and fails when a shard is missing, crashed,
+timed out or printed no count line, when fewer than 100,000 frames were
+measured on an idle port, when fewer than 99.9% of them started within 2
+cycles, or when a delay exceeds the limit. It prints the misses of every
+shard.
 
 Release measurement
 -------------------
@@ -251,6 +314,78 @@ order, so it is counted and not failed. The frame counts as in time when
 its last beat came more than 716 ns before the other frame's S, which
 covers 200 cycles from ``s_radio`` to egate and egate's commit up to
 160 ns before S.
+
+Gate windows
+------------
+
+Each end has a gate model that follows the Qbv registers from the APB
+writes it sees (entries of the admin bank, list length, cycle time, base
+time, ENABLE and CHANGE) and local time from ``time_o``. It computes the
+switch instant from the specification (the first cycle start of the new
+list at or after both the base time and T + 4,096 ns) and keeps, for every
+stretch of local time between steps, which list was in force. Every frame
+on ``m_eth`` must start with its class's gate open and leave the wire
+((L + 24) x 0.8 ns after its first beat, at the pace of the MAC model)
+before the gate closes, under whichever list runs at each instant. Until
+the first switch, and while ENABLE is low, every gate is open, so the
+check passes trivially in the tests without a list.
+
+Some instants are known only within a window, and the checker skips the
+frames that touch one. These are the only allowances it makes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Event
+     - Allowance
+   * - APB write of CHANGE
+     - None. The strobe is in the cycle in which ``pready`` is high, and T
+       is local time in the clock after it.
+   * - switch less than a frame after its request
+     - A frame that starts within 288 ns after the change request may have
+       been committed before it. It is skipped if it is on the wire at the
+       switch, because the 4,096 ns margin is shorter than the longest
+       frame and the specification does not say what happens then.
+   * - APB write of ENABLE
+     - It acts in the clock after the strobe. Frames on the wire then, and
+       frames that start within 288 ns after it, may have been committed
+       before it and are skipped.
+   * - step of local time
+     - Frames on the wire at the step, and frames that start within
+       288 ns after it (the 160 ns lead plus the 128 ns start allowance),
+       may have been committed before it and leave as committed. From
+       then until 79 + 4 x (k + 1) clocks after the step (a step into
+       entry k) only classes whose gate never closes may start.
+   * - step with a change pending
+     - The instant is computed again from local time after the
+       realignment, taken anywhere from the step to 339 clocks after it
+       (the realignment of a step into entry 63). If that moves the
+       instant by a cycle, frames between the two instants are skipped.
+   * - MAC stalls
+     - After a stall of the MAC model (random or disabled ``tready``)
+       within 4,096 clocks, a frame may end past the close. Only its start
+       is checked then.
+   * - entry shorter than 4 clocks, or an entry write too late for a
+       pending switch's run table
+     - The list is not checked while it is in force.
+
+``wait_gate_switch`` polls QBV_STATUS and requires CHANGE_PENDING to fall
+no earlier than the model's instant and no later than 3 clocks after it.
+
+The gate-window drop is predicted when a frame enters the model. It is
+certain when the list in force (or, with a change pending, also the new
+list) has no window of the frame's class that holds its need plus 32 ns.
+A frame that fits the list in force but not a pending or later requested
+list may be dropped. A frame predicted certain to be dropped must not
+appear on ``m_eth``. The drop counter must lie between the certain drops
+and the certain plus possible ones, as for the other timing-dependent
+reasons.
+
+Held frames of a class whose gate closes in the list in force at S are
+left out of the release figures, because the release target applies to an
+open gate. They are still checked for order, the hold limit and the
+window.
 
 Results
 -------
@@ -297,6 +432,62 @@ tests are hop_constant_delay (264 s) and hop_time_changes (216 s).
      - pass
      - two backward and two forward steps seen, largest hold 335,318 ns
        (limit 400,256 ns), 212 Sync values equal across the hop
+   * - hold_floor_record
+     - pass
+     - 36 frames dropped at the floor, 15 frames late under the oldest
+       live record, 325 releases on an idle port, all within 1 cycle
+   * - hop_sched_reserve
+     - pass
+     - 2,001 scheduled frames, all released. Class 7 held up to 1,570
+       cells (the model's bound, equal to the reservation). 912 held
+       best-effort frames refused, at least 151 free cells, six jumbo
+       blocks with 131 scheduled frames queued behind them, largest
+       release delay 2,632 cycles
+   * - gates_switch, gates_step, hop_gates
+     - pass
+     - run with ``--only``: 389, 313 and 388 frames inside their windows,
+       3 left as committed at a step, frames held back by a closed gate
+       226, 120 and 208, by the guard band 21, 18 and 15, gate-window
+       drops 11, 0 and 11
+   * - gates_jumbo_switch
+     - known
+     - egate starts a jumbo across a pending switch into a closed gate,
+       and drops a jumbo that only the pending list can take
+
+Use case 1 at full size was run with ``make test-long-hop`` (four shards at
+once, 79 minutes on the shared machine):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - Scheduled frames sent, in 8 shards
+     - 112,000
+   * - Held frames released, all on an idle port
+     - 111,562
+   * - Started within 2 cycles of S
+     - 111,562 (100%), none later than 1 cycle
+   * - Misses
+     - 0
+   * - Largest delay (limit 2,662 cycles)
+     - 1 cycle
+   * - Largest hold (limit 400,256 ns)
+     - 279,672 ns
+
+The 438 frames that were not released are those the modem truncated or
+flagged. Their 451 copies were dropped (221 modem errors, 92 runts and 138
+trailer CRC errors), and 13 frames still arrived through a good duplicate.
+The other 1,132 duplicates were dropped as duplicates. Every counter
+matched the model in every shard.
+
+hold_floor_record and hop_sched_reserve were run alone
+(``python3 dv/run_tests.py --list dv/top/tests.list --only NAME``). Run
+against two altered copies of the hold model, one without the floor and
+one that retires a record at its boundary plus its own offset,
+hold_floor_record fails on frames that the block dropped as late and the
+altered model expected on ``m_eth``.
 
 Stimulus files
 --------------
@@ -506,3 +697,15 @@ extra and do not count.
    * - ``reset_with_s_eth_open``, ``reset_with_m_eth_open``,
        ``reset_with_s_radio_open``, ``reset_with_A.m_radio_open``
      - A reset with a frame open on each port
+   * - ``gate_held_closed``, ``gate_held_guard_band``,
+       ``gate_window_drop``
+     - A frame held back by a closed gate (the gate of its class was
+       closed when it became ready, S for a held frame and 556 ns after
+       its last beat on ``s_radio`` for others, and it started later), a
+       frame held back by the guard band (the gate was open when it became
+       ready but closed within its need of (L + 24) x 0.8 ns + 128 ns, and
+       it started after that close), and a frame dropped as too long for
+       its class's windows (counted when such a frame never appears)
+
+The three gate cover points are printed by every test, and the gate tests
+fail when one they name stays at zero.

@@ -22,6 +22,8 @@ rtl/abt_csr_table.sv
 rtl/abt_csr_time.sv
 rtl/abt_egate.sv
 rtl/abt_egate_gcl.sv
+rtl/abt_egate_list.sv
+rtl/abt_egate_lookup.sv
 rtl/abt_egate_queue.sv
 rtl/abt_egate_remainder.sv
 rtl/abt_egate_runs.sv
@@ -38,6 +40,7 @@ rtl/abt_parse.sv
 rtl/abt_parse_attr.sv
 rtl/abt_parse_cam.sv
 rtl/abt_parse_trailer.sv
+rtl/abt_seq_age.sv
 rtl/abt_seq.sv
 rtl/abt_stamp.sv
 rtl/abt_tbase.sv

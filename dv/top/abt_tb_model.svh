@@ -161,6 +161,9 @@ class abt_expect;
   longint unsigned commit_cycle;
   longint unsigned commit_ps;
   abt_tb_time_t arrival_sched;
+  abt_tb_time_t arrival_local;
+  bit gate_drop;
+  bit gate_maybe;
   bit seen;
   int cells;
 endclass
@@ -286,7 +289,7 @@ class abt_hold_model;
     if (tmon.sched_offset != last_offset) begin
       if (!raised_since_step && records.size() > 0) begin
         records[$].retire_offset = tmon.sched_offset;
-      end else if (any_admitted) begin
+      end else if (raised_since_step) begin
         abt_offset_record r;
         r = new();
         r.boundary = highest_release;
@@ -340,6 +343,7 @@ class abt_hold_model;
     any_admitted = 1;
 
     if (floor != null && abt_time_diff(release_time, floor.boundary) <= 0) begin
+      abt_cover::hit("hold_floor_drop");
       drop = DropLate;
       return FateDrop;
     end
@@ -424,6 +428,7 @@ endfunction
 class abt_drop_counts;
   longint unsigned exact[DropReasons];
   longint unsigned maybe[DropReasons];
+  longint unsigned alternatives;
   longint unsigned sent;
 
   function void clear();
@@ -431,6 +436,7 @@ class abt_drop_counts;
       exact[i] = 0;
       maybe[i] = 0;
     end
+    alternatives = 0;
     sent = 0;
   endfunction
 endclass
