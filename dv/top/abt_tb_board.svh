@@ -514,6 +514,7 @@ class abt_r2e_board;
       abt_cover::hit(GateCoverDrop);
       abt_cover::hit("r2e_drop_DropGateWindow");
     end
+    if (e.maybe_drop == DropNoBuffer) abt_cover::hit("r2e_drop_DropNoBuffer");
     if (e.gate_drop) counts.exact[DropGateWindow]++;
     else maybe_unseen[e.maybe_drop]++;
     if (e.gate_maybe) gate_alternatives++;
