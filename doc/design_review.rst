@@ -24,7 +24,7 @@ made and the test or run that covers it.
      - high
      - The offset is chosen by release time R, with boundary records at
        each backward step, so S grows with R.
-     - hold_backward_step, hold_record_case (unit); hop_time_changes (top); proof task steps (make formal)
+     - hold_backward_step, hold_record_case, hold_floor_record (unit); hop_time_changes, held_floor_record (top); proof task steps (make formal)
    * - 2
      - A Qbv change with a base time far in the past (base 0 against PTP
        time, 1 ms cycle). Catching up one cycle a clock takes 82 minutes,
@@ -131,7 +131,10 @@ made and the test or run that covers it.
      - medium
      - The scheduled class reserves 1,570 cells in the radio-to-Ethernet
        buffer at reset.
-     - csr_reset (reset values), hop_line_rate_small
+     - hop_sched_reserve (minimum radio delay, BRIDGE_DELAY for the full
+       272 us range, 2 Gb/s of 65-byte scheduled frames, shared pool full,
+       a best-effort jumbo blocking the port), csr_reset (reset values),
+       hop_line_rate_small
    * - 16
      - A sender restarts at sequence 0 after the receiver has accepted 0 to
        40. Its new frames fall inside the 64 behind the highest and are all

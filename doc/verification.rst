@@ -192,7 +192,7 @@ Tests
        class-7 reservation and no drop rule applies to them, so every one
        must be held and released, and no queue may overflow.
      - release figures
-   * - hold_floor_record
+   * - held_floor_record
      - Three -100 us steps with held frames of four streams arriving
        between them, each raising the largest R, so that the third step
        finds two records live and turns the oldest into the floor. Frames
@@ -433,7 +433,7 @@ tests are hop_constant_delay (264 s) and hop_time_changes (216 s).
      - pass
      - two backward and two forward steps seen, largest hold 335,318 ns
        (limit 400,256 ns), 212 Sync values equal across the hop
-   * - hold_floor_record
+   * - held_floor_record
      - pass
      - 36 frames dropped at the floor, 15 frames late under the oldest
        live record, 325 releases on an idle port, all within 1 cycle
@@ -484,7 +484,7 @@ trailer CRC errors), and 13 frames still arrived through a good duplicate.
 The other 1,132 duplicates were dropped as duplicates. Every counter
 matched the model in every shard.
 
-hold_floor_record and hop_sched_reserve were run alone
+held_floor_record and hop_sched_reserve were run alone
 (``python3 dv/run_tests.py --list dv/top/tests.list --only NAME``), and
 hop_sched_reserve_long from the long list. The long run released all 20,001
 scheduled frames through 51 jumbo blocks (1,323 scheduled frames queued
@@ -493,7 +493,7 @@ cells by the model's bound and at least 149 cells were free, so the
 reservation covers this case with no cells to spare. Run
 against two altered copies of the hold model, one without the floor and
 one that retires a record at its boundary plus its own offset,
-hold_floor_record fails on frames that the block dropped as late and the
+held_floor_record fails on frames that the block dropped as late and the
 altered model expected on ``m_eth``.
 
 Stimulus files

@@ -316,7 +316,7 @@ class abt_tests;
       "hop_time_changes": test_hop_time_changes();
       "hop_gptp": test_hop_gptp();
       "hop_sched_reserve": test_hop_sched_reserve();
-      "hold_floor_record": test_hold_floor_record();
+      "held_floor_record": test_hold_floor_record();
       "gates_switch": test_gates_switch();
       "gates_jumbo_switch": test_gates_jumbo_switch();
       "gates_step": test_gates_step();
