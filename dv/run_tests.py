@@ -146,6 +146,11 @@ def main():
     if not lists:
         sys.exit("no test list found")
     tests = [t for path in lists for t in parse_list(path)]
+    names = [t["name"] for t in tests]
+    doubled = sorted({n for n in names if names.count(n) > 1})
+    if doubled:
+        # Logs and coverage data are kept by test name
+        sys.exit(f"test names used twice: {' '.join(doubled)}")
     if args.only:
         tests = [t for t in tests if t["name"] in args.only]
         if not tests:
