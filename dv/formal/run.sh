@@ -82,6 +82,8 @@ done
 wait
 
 cat "$summary"
+passed=$(grep -c " PASS " "$summary")
+echo "$passed passed, $((${#tasks[@]} - passed)) failed"
 lines=$(wc -l <"$summary")
 if [ "$lines" -ne ${#tasks[@]} ]; then
   echo "FAIL: $lines results for ${#tasks[@]} tasks"
