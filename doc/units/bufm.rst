@@ -489,9 +489,10 @@ started, that charged cells stay within the buffer less the reserve, and
 that the write port never runs out of cells while the reservations are
 within bounds.
 
-The SymbiYosys proof (``dv/formal/bufm``, run by ``run.sh``) checks the
-same properties at 16 cells as immediate assertions over auxiliary state in
-``abt_bufm_formal``. Every cell carries its owner, and a cell of the free
+The SymbiYosys proof (``dv/formal/bufm``, run by ``make formal``) checks the
+cell properties at 16 cells (each move takes a cell from where it is, the
+design's counts equal the cells in each place, and no cell has two owners)
+as immediate assertions over auxiliary state in ``abt_bufm_formal``. Every cell carries its owner, and a cell of the free
 list also its place in the list, a cell of a frame its chain and its place
 in the chain. Besides the properties above, the checker asserts the
 invariants that an induction needs: the free list is linked in order from
@@ -513,19 +514,38 @@ most 9,212 bytes, and hands back only frames it holds, each once.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 16 16 68
 
    * - Task
+     - Target
      - Result
    * - ``bmc``
-     - Pass, bounded, depth 30 (the free list is built in the first 16
-       cycles, so about 14 cycles of traffic). About 10 minutes here.
+     - ``make formal``
+     - Pass, bounded, depth 24 (the free list is built in the first 16
+       cycles, so about 8 cycles of traffic). 162 s of CPU time.
    * - ``cover``
+     - ``make formal``
      - All five cover points reached by cycle 25: a drop, a splice of a
        dropped and of a credited chain, a splice while a prefetch is in
-       flight, and a second cell taken by a frame.
-   * - ``prove``
-     - k-induction at depth 1. Undecided: the solver had not finished after
-       40 minutes, so the proof is bounded only. Earlier runs with fewer
-       invariants gave induction counterexamples from unreachable states,
-       each closed by the invariants listed above.
+       flight, and a second cell taken by a frame. 74 s.
+   * - ``bmc30``
+     - ``make formal-long``
+     - Pass, bounded, depth 30 (about 14 cycles of traffic). 1,231 s of
+       CPU time.
+   * - ``pdr``
+     - ``make formal-long``
+     - Undecided. abc pdr ran 81 minutes on a machine shared with other
+       jobs (18 minutes of CPU time) and reached frame 18 with neither a
+       proof nor a counterexample. ``make formal-long`` gives it 45
+       minutes and reports a time-out as a failure.
+
+Times are CPU time, measured on a machine shared with other jobs.
+``bmc30`` and ``pdr`` are left out of ``make formal`` because they take
+longer than CI allows. For ``pdr`` every assertion feeds one property
+(``JoinProperties``), so that PDR can use the invariants together. Run with
+one property per assertion instead, abc pdr had proved 122 of the 1,663
+outputs after 20 minutes and was still at frame 16. k-induction with smtbmc
+at depth 1 (bitwuzla) had not finished after 40 minutes. Earlier runs with
+fewer invariants gave induction counterexamples from unreachable states,
+each closed by the invariants listed above. The proof is therefore bounded
+only.

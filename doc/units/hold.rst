@@ -557,39 +557,139 @@ by the ``hold_counterexamples`` test:
 Proofs
 ^^^^^^
 
-``dv/formal/hold/abt_hold.sby`` runs SymbiYosys at 8 slots, a 4-entry sorter
-and 16 cells, with ``slot_limit`` 2, ``max_hold`` 1,000 ns,
-``late_tolerance`` 400 ns and any start time and offset, so the nanosecond
-field may wrap. Time advances 0 to 31 ns a cycle, and a step of up to
-8,191 ns may come every 32 cycles. Egate is always ready and the free port
-is free. The harness ``abt_hold_formal`` checks at the ports that every frame
-leaves exactly once, to egate or to the free port, and that no frame reaches
-egate before S less the lead time. The checker bound into the unit checks
-that a released head has no smaller key than any frame in a slot list, that
-the sorter is in order and never takes an insert when full, and that a due
-head leaves within 6 cycles. Task ``order`` has forward steps only, and task
-``steps`` adds backward steps. Both are bounded model checks with smtbmc
-and bitwuzla to a depth of 28 cycles (about a minute each; step 28 did not
-finish within nine minutes), which covers reset, the 8-cycle slot
-table init, about 11 cycles of admission and the first releases. The same
-properties are written as concurrent assertions in
-``dv/checkers/abt_hold_checker.sv`` and run in every unit test.
+``dv/formal/hold/abt_hold.sby`` runs SymbiYosys on the harness
+``abt_hold_formal`` at 8 slots, a 4-entry sorter and 16 cells. The slot
+width is the parameter ``SlotWidthNs`` of ``abt_hold`` (256 ns in the block,
+a power of two). The proof sets it to 8 ns, so a turn is 64 ns and the
+egress lead time, half a slot, is 4 ns. At 256 ns a slot lasts about 92
+cycles and the wheel never turns within a proof, while at 8 ns schedule
+time crosses a slot in 3 cycles or more, about as fast as the loader walks
+empty slots.
+
+The harness sets ``slot_limit`` 2, ``max_hold`` 32 ns and
+``late_tolerance`` 16 ns (48 ns, the horizon less two slots). Start time and
+offset are arbitrary, so the nanosecond field may wrap. Schedule time
+advances 0 to 3 ns a cycle. A forward step of 1 to 511 ns (up to eight
+turns) may come from the first cycle on, and task ``steps`` also allows
+backward steps of the same size. Steps are at least 16 cycles apart and come
+only while no sweep, drain or sweep queue is under way, because a second
+large step during one of those is a stated limit (see the wheel and loader
+section). Frames have a release time within 64 ns of schedule time, with 4
+fraction bits, and a head cell that hold does not hold already. Egate is
+always ready, and the free port is ready or not in any cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 24 30
+
+   * - Property
+     - Checked in
+     - Assertion in ``abt_hold_checker``
+   * - Every accepted frame leaves exactly once, to egate or to the free port
+     - harness
+     - ``a_accept_new_head``, ``a_release_once``, ``a_free_once``
+   * - No frame reaches egate before S less the lead time
+     - harness
+     - ``a_not_early``
+   * - The head that leaves the sorter has no larger key than any frame still
+       in a slot list
+     - ``abt_hold_formal_checker``
+     - ``a_release_order``
+   * - The sorter is in key order and takes no insert when full
+     - ``abt_hold_formal_checker``
+     - ``a_sorter_order``, ``a_sorter_room``
+   * - A due head leaves the sorter within 12 cycles
+     - ``abt_hold_formal_checker``
+     - ``a_departure``
+
+``abt_hold_formal_checker`` is bound into the unit by the proof only. Its
+properties are immediate assertions over auxiliary state, because the Yosys
+front end takes no implication, and ``abt_hold_checker`` states each of
+them again as concurrent SVA, which every unit and top-level test runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 20 50
+
+   * - Task
+     - Target
+     - Check
+     - Result
+   * - ``order``
+     - ``make formal``
+     - BMC, forward steps only
+     - Pass, bounded, depth 28. 78 s of CPU time
+   * - ``steps``
+     - ``make formal``
+     - BMC, steps both ways
+     - Pass, bounded, depth 28. 96 s
+   * - ``cover``
+     - ``make formal``
+     - Cover, depth 28
+     - All three cover points reached: a sweep after a step of two
+       turns and one after a lag of a turn (step 10), and a frame appended
+       to the sweep queue (step 23). 42 s
+   * - ``release``
+     - ``make formal``
+     - Witness, depth 29
+     - The first frame reaches egate at step 28. 41 s
+   * - ``turn``, ``sweep``, ``replay``
+     - ``make formal-long``
+     - Witnesses, depth 48 to 52
+     - A full turn of the loader completes at step 37, a sweep ends at step
+       38 and the first queued frame is admitted at step 39. 69 s, 95 s and
+       178 s
+
+Times are CPU time. They were measured on a machine shared with other
+jobs, where the wall time was two to six times longer.
+
+A witness task asserts that an event never happens and expects the
+assertion to fail, with abc bmc3 and without the proof properties. It is
+used where smtbmc cover mode spends too long proving an event unreachable
+at the steps before it. The witness tasks map the unit's memories to flops
+before SymbiYosys writes the AIGER model, because the AIGER witness of an
+unmapped memory cannot be read back.
+
+The bounded proofs stop at depth 28, and the ``release`` witness shows
+that no frame can reach egate before step 28. Within the depth the
+properties are checked on whatever the first 28 cycles can reach at the
+free port, in the slot lists and in the sorter, but the two properties at
+the egate port are never exercised. The proofs reach the start of a sweep
+of either kind and frames appended to the sweep queue (``cover``). They do
+not reach a full turn, the end of a sweep or the admission of the sweep
+queue, which the witnesses place at steps 37, 38 and 39, about ten cycles
+past the step at which every engine stalls.
+
+We tried to go deeper and failed. Task ``order`` at depth 30 (smtbmc with
+bitwuzla) spent 7 minutes of CPU time on step 28 without a result and was
+stopped. abc bmc3 at depths of 34 to 50 slowed to minutes a step from step 28 on,
+where the first frame can reach egate, and no run got past step 30 (on a
+machine shared with other jobs). That stall stayed with a fixed start time and
+offset, with at most five frames per run, with only four head cells, and
+with only the sorter and departure properties left. smtbmc with yices and
+with boolector, and btormc, were slower and were stopped before step 28.
+The stall comes from proving properties of the first released frames
+through the whole pipeline (S through admission, the info RAM and the
+sorter), not from the wheel size.
+k-induction of the sorter properties alone fails at once, on a sorter
+whose keys lie half the key range apart, which admission never allows. An
+unbounded proof therefore needs invariants that tie every key and every S
+in the unit to schedule time, and we have not written them.
 
 The proof found one fault, since fixed. The due test once compared whole
 nanoseconds with "at or below", so with schedule time standing still a
 frame could reach egate up to 1 ns before S less the lead time. The test is
 now "below".
 
-Both tasks pass with the sweep queue, in 33 s and 36 s. The
-harness takes a list insert's head and key from the list engine's
-operation registers, because a queued frame is not the one waiting in
-admission. We have not checked how far into a sweep a depth of 28 cycles
-reaches, so the queue and its admission rest on the unit tests.
-
-The proofs are bounded and leave out the offset records' values (the tests
-check every S against the reference model), the eventual release of a frame
-held longer than the proof depth, egate backpressure, and everything past
-28 cycles, such as a full turn of the wheel or a sweep.
+The earlier form of this proof (256 ns slots, steps after cycle 32, depth
+28) had the same pipeline ahead of egate, so its release properties were
+not exercised either. It bounded the departure wait at 6 cycles, and
+``hold_sweep_traffic`` shows longer waits during sweeps, which that proof
+never reached. The proof now uses the 12 cycles of ``abt_hold_checker``.
+What lies past the depth (releases, a full turn, the end of a sweep, the
+queue's admission, the drain, egate backpressure, and the offset records'
+values) rests on the unit tests, which check every S against the
+reference model.
 
 Verification results
 ^^^^^^^^^^^^^^^^^^^^
