@@ -622,7 +622,27 @@ one).
 
 Reads of QBV_READ_INTERVAL take ``egate_csr_qbv_entry`` as it is in the
 cycle of the read, so egate must show the entry selected by QBV_READ_CTRL
-within two cycles of a change of the selection.
+within two cycles of a change of the selection (it shows it after one).
+
+During a switch software sees the following. From the CHANGE write until
+the switch, CHANGE_PENDING reads 1 and OPER_BANK still names the running
+bank. In the clock of the switch OPER_BANK flips, OPER_VALID is 1,
+CHANGE_PENDING falls and QBV_SWITCH is raised. Both banks read back as
+they were written, and QBV_ENTRY_CTRL then writes the bank that was in
+force before. The switch instant is the first cycle start of the new list
+at or after the base time and at least 4,096 ns after the request, as
+given in the egate section.
+
+On the wire the change starts earlier than the switch. While a change is
+pending, egate starts a frame only if it leaves the wire before its gate
+closes under the running list up to the switch instant and under the new
+list after it, and a head frame is counted in R2E_DROP_GATE_WINDOW only if
+neither list has a window long enough for it. For 9 clocks after the
+switch only classes whose gate is open in every entry of the new list may
+start a frame, and the same holds for the list in force for about 85
+clocks after a time step. A change request or
+an entry write to the pending list does not recall a frame that is
+already chosen or on the wire.
 
 Stream tables
 ~~~~~~~~~~~~~

@@ -26,8 +26,9 @@ Structure
                        heads in       ^                     |               v
                        flops          |                     v          rdesc, beats
                                       |                  staging and transmit --> m_eth_*
-                  gcl: cycle engine --+                  beat FIFO, due compare,
-                       run table, remainder              correctionField patch
+                  gcl: list flops, ---+                  beat FIFO, due compare,
+                       lookup, cycle engine,             correctionField patch
+                       run table, remainder
 
 =========================  ============================================================
 file                       contents
@@ -36,8 +37,10 @@ abt_egate.sv               unit top, start-up gating of the inputs
 abt_egate_pkg.sv           queue entry and frame record types
 abt_egate_queue.sv         class queues (next RAM, entry RAM, heads and tails)
 abt_egate_select.sv        eligibility pipeline, strict priority, bufm request, drops
-abt_egate_gcl.sv           gate list banks, cycle engine, change requests, realignment
-abt_egate_runs.sv          run table and longest window per class
+abt_egate_gcl.sv           cycle engine, change requests, realignment, switch bound
+abt_egate_list.sv          both gate list banks and their end offsets, in flops
+abt_egate_lookup.sv        pipelined search of the running entry by position
+abt_egate_runs.sv          end offsets, run table and longest window per class
 abt_egate_remainder.sv     sequential 64-by-32-bit remainder
 abt_egate_tx.sv            staging, release, correction, closing beat
 =========================  ============================================================
@@ -48,7 +51,7 @@ Ports
 =============================  =====  ====================================================
 port                           dir    meaning
 =============================  =====  ====================================================
-``init_done``                  out    gate list RAMs cleared (128 clocks after reset)
+``init_done``                  out    gate list banks cleared (128 clocks after reset)
 ``csr_egate_latency``          in     EGRESS_LATENCY, 16.16 ns (units of 2\ :sup:`-16` ns)
 ``csr_qbv_ctl``                in     enable, entry write, change request (``abt_qbv_ctl_t``)
 ``csr_qbv_read_bank/index``    in     entry to read back
@@ -150,7 +153,40 @@ The close instant of each class comes from a run table. For every entry
 of the list and every class the table gives how long the gate stays open
 from the entry's start, through the following entries and the next cycle.
 The cycle engine reads a row with the entry itself, so gates and close
-instants change together and no search follows an entry change.
+instants change together.
+
+Guard band across a switch
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+While a change is pending, a frame must also fit the list that takes over
+at the switch instant W. We replace the close instant of every class whose
+gate is still open at W under the running list (its close is at or after
+W, or it never closes) by W + r, where r is how long the new list keeps the
+gate open from its cycle start. r is 0 if the new list starts with the gate
+closed, and the class has no close if the new list never closes it. A class
+whose gate closes before W keeps its close. The head then passes the same
+test as above, so a frame started before W ends before its class's gate
+closes under whichever list runs at each instant of its transmission.
+
+Until W is known (75 clocks after the request, or after a realignment), we
+use the earliest instant the switch can have, T + 4,096 ns with T the local
+time when the computation starts, and r = 0. Until the new list's run
+table is ready we use r = 0. Both only delay frames. The bound applies while
+``enable`` is 1 and W lies within 2\ :sup:`30` ns of local time.
+
+For example, take a running list that keeps class 2 open throughout, and
+a switch at W to a list whose cycle starts with class 2 closed for 2 us and
+then open for 10 us. A 9,212-byte class 2 frame (7,390 + 128 ns) is at the
+head 3 us before W. Its close is W, 3 us away, so it waits, and it starts
+once the new list opens class 2 at W + 2,000 ns. If the new list instead
+kept class 2 open for its first 10 us, the close would be W + 10,000 ns,
+13 us away, and the frame would start at once and leave the wire at about
+W + 4,400 ns.
+
+A frame chosen before the request, or before an entry write to the pending
+list, is not judged again. Because the switch lies at least 4,096 ns after
+the request, this can matter only for a frame of more than 4,936 bytes
+(3,968 ns on the wire) chosen just before the request.
 
 Gate-window drop
 ^^^^^^^^^^^^^^^^
@@ -160,14 +196,19 @@ the guard band and would block its queue for ever. A head is dropped when
 
    need + 32 ns > longest open run of its class
 
-in the running list. The 32 ns (``DropSlackNs``) covers the clocks between
-a gate opening and the first verdict, so any head that is kept does pass at
-the start of its longest window. The head is requested from bufm with
+in the running list. While a change is pending the head is dropped only if
+it is also longer than the longest run of its class in the new list,
+because it may start after the switch. No head is dropped until the new
+list's run table is ready. The 32 ns (``DropSlackNs``) covers the clocks
+between a gate opening and the first verdict, so any head that is kept
+does pass at the start of its longest window. The head is requested from bufm with
 ``discard`` set, and ``egate_csr_drop_valid`` pulses the clock after the
 request is taken. A class whose gate never closes has no limit. The
 longest runs are computed with the run table and replaced at every switch,
 so every head is checked against every new list. With the list disabled,
-or before any list is in force, nothing is dropped.
+or before any list is in force, nothing is dropped. A frame that fits only
+a window that spans the switch instant (open at the end of the running
+list and at the start of the new one) is dropped after the switch.
 
 For example, with class 2 open for 5 us per cycle the longest kept frame
 is 6,026 bytes (4,840 + 128 + 32 = 5,000 ns). A 9,212-byte frame needs
@@ -180,8 +221,8 @@ The list has 64 entries of ``gates[7:0]`` and ``interval`` (ns) in two
 banks. ``csr_qbv_ctl.entry_write`` writes ``entry`` at ``entry_index`` of
 the admin bank, which is always the bank that is not in force. Writes
 before ``init_done`` are lost. ``egate_csr_qbv_entry`` shows the entry at
-``csr_qbv_read_bank`` and ``csr_qbv_read_index`` two clocks after they
-change, three if an entry write falls in between.
+``csr_qbv_read_bank`` and ``csr_qbv_read_index`` one clock after they
+change.
 
 The list runs on local time, in whole nanoseconds. Cycle starts are
 base + n x cycle_time. In a cycle, entry i starts where entry i-1 ended and
@@ -207,26 +248,23 @@ frame needs 1,220 + 128 = 1,348 ns. At 3,500 ns into the cycle it has
 1,500 ns left and starts. At 3,700 ns it has 1,300 ns left and waits for
 entry 3.
 
-The two banks sit in three RAM copies that are written together, one for
-each reader. The cycle engine reads the oper bank in the same clocks as the
-run-table passes read the admin bank, and the read-back port reads every
-clock, so none of them can share a one-port RAM without stalling another.
-The run table also holds both banks, because the engine keeps reading the
-oper table while the admin table is built. The 128-row arrays take the bank
-as their top address bit.
+Both banks sit in flops at their true size (``abt_egate_list``), each
+entry as software wrote it and beside it the end offset of the entry in the
+cycle. The end offsets are written by the run table's forward pass (see
+below), so they always belong to the list's own cycle time and length. The
+lookup compares against all 64 end offsets of the oper bank at once. The
+read-back has a port of its own, and the cycle engine and the run-table
+passes share a second one, on which the engine wins and a pass waits a
+clock. The run table holds both banks, because the engine keeps reading the
+oper table while the admin table is built.
 
-====================  =========  ===============================  ==========================
-array                 shape      read by                          implementation
-====================  =========  ===============================  ==========================
-engine copy           128 x 40   cycle engine, oper bank          two fakeram7_256x32
-run-table list copy   128 x 40   run-table passes, admin bank     two fakeram7_256x32
-read-back copy        128 x 40   ``egate_csr_qbv_entry``          two fakeram7_256x32
-run table             128 x 256  cycle engine                     one fakeram7_256x256
-entry durations       64 x 40    run-table passes                 flops
-====================  =========  ===============================  ==========================
-
-The smallest macros are 256 rows deep, so each 128-row array uses the low
-half of its macros.
+====================  =========  =================================  ========================
+array                 shape      read by                            implementation
+====================  =========  =================================  ========================
+entries               128 x 40   read-back, run-table passes        flops
+end offsets           128 x 32   lookup (oper bank), engine, passes flops
+run table             128 x 256  cycle engine                       one fakeram7_256x256
+====================  =========  =================================  ========================
 
 Change requests
 ^^^^^^^^^^^^^^^
@@ -247,32 +285,86 @@ The remainder comes from a restoring shift-and-subtract over the 64-bit
 difference, one bit per clock, with one 32-bit subtract per step. The
 instant is known 75 clocks after the request. The run table takes about
 4 clocks per entry in each of three passes (768 clocks for 64 entries,
-2.1 us), which the 4,096 ns margin covers.
+2.1 us), which the 4,096 ns margin covers. The first pass walks the entries
+forward and writes each entry's end offset beside it, which is the
+interval sum clamped to the cycle time as described above. The two
+backward passes build the table.
 
 When local time reaches the instant and the run table is ready, the banks
 swap, ``egate_csr_qbv_switched`` pulses, ``change_pending`` falls and the
-new list starts at entry 0. Gates follow local time by three clocks.
+engine looks up the running entry of the new list (see below), which is
+the first entry with a nonzero interval.
 
 For example, a request with base 0 and a 1 ms cycle made when local time
 is 1,700,000,000,867,968,428 ns gives T' = ...867,972,524 ns and a switch at
 1,700,000,000,868,000,000 ns. In the testbench the switch pulse follows the
 instant by 5 to 8 ns.
 
+Cycle engine
+^^^^^^^^^^^^
+
+The engine keeps the running entry's gates, end offset and close instants
+in flops and compares the position in the cycle (local time minus the
+cycle start, registered) with the end offset every clock. Gates follow
+local time by three clocks. While an entry runs, the engine prefetches the
+one after it: it looks up the entry at the running entry's end offset (at
+offset 0 of the next cycle if the running entry ends the cycle), reads that
+entry's offsets and run-table row, and adds the runs to its start instant.
+The lookup skips entries of interval 0 by itself. The prefetch takes
+6 clocks, so an entry shorter than 6 clocks (16.7 ns) is lengthened and the
+next one still ends on time.
+
+Finding the running entry
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+After a switch or a realignment the engine knows the cycle start and must
+find the entry that local time is in. The entry at offset p is the first
+entry whose end offset is greater than p. ``abt_egate_lookup`` compares p
+with all 64 end offsets of the oper bank in parallel, split into 16-bit
+halves, in one stage and picks the lowest hit with a priority encoder in
+the next. A position at or beyond the cycle time is a miss. The search
+takes 3 clocks whatever the entry, and no loop walks the list.
+
+===========  ==============================================================
+clock        after a switch in clock s (or the end of a realignment)
+===========  ==============================================================
+s+1          position registered into the lookup
+s+2, s+3     compare, priority encode
+s+4          entry's offsets and run-table row read
+s+5, s+6     start instant, close instants
+s+7          the entry's gates and close instants take effect
+s+10         selection uses them for classes whose gate can close
+===========  ==============================================================
+
+In clocks s+1 to s+9 (after a step, from the clock after the step until
+the lookup is done), only classes whose gate is open in every entry of the
+running list (after a switch, the new one) may start a frame, and every
+other class counts as closed.
+Frames already on the wire go on. Because the guard band has judged every
+frame started before the switch against the new list, no frame runs into
+a gate that the new list closes.
+
+A switch is taken a few clocks after its instant, or later if the run
+table was still being built. If the position is then a whole cycle or more
+past the switch instant, the lookup misses and the engine realigns as after
+a step. A miss after a realignment means that the position passed the
+cycle end during the lookup, and the engine moves to the next cycle and
+looks again.
+
 Steps and realignment
 ^^^^^^^^^^^^^^^^^^^^^
 
 A step moves local time, so the running cycle must be found again. In the
-clock after ``tbase_step.valid`` the engine stops, holds the gates and
-starts the remainder of d = (local time - current cycle start) by the cycle
-time. For d >= 0 the offset into the cycle is d mod cycle_time, for d < 0
-it is cycle_time - (-d mod cycle_time), or 0. The cycle start is local time
-minus that offset. The engine then restarts at entry 0 and passes the
-entries that have already ended at 4 clocks each.
+clock after ``tbase_step.valid`` the engine stops and starts the remainder
+of d = (local time - current cycle start) by the cycle time. For d >= 0 the
+offset into the cycle is d mod cycle_time, for d < 0 it is
+cycle_time - (-d mod cycle_time), or 0. The cycle start is local time minus
+that offset, and the engine then finds the running entry as above.
 
-Realignment latency is about 79 + 4 x (k + 1) clocks for a step into
-entry k. The testbench measured 85 to 97 clocks for single steps of
-+-100 us. Until it is done, only classes whose gate never closes may
-start a frame.
+A realignment takes 85 clocks from the step to selection using the new
+entry, whatever the entry. The testbench measured 85 clocks for every
+single step of +-100 us, into the first, a middle and the last of 64
+entries and onto an entry boundary.
 
 Release
 ^^^^^^^
@@ -362,16 +454,17 @@ entry write while a change is pending                  the run table is recomput
 entry write while no change is pending                 the admin bank changes, the running list does not
 change request in the clock of a switch                the switch waits, the new request is computed
 step while a change is pending                         the switch instant is computed again, after the realignment, from local time then
-step while a realignment runs                          the realignment starts again (measured 138 to 151 clocks)
+step while a realignment runs                          the realignment starts again (measured 121 and 143 clocks)
 step and change request together                       realignment first, then the switch instant
-switch while a realignment runs                        the realignment is abandoned, the new list starts at entry 0
+switch while a realignment runs                        the realignment is abandoned, the new list is looked up from its cycle start
 ``enable`` toggled                                     takes effect in the next clock, the list keeps running
 read-back of the address being written                 the old value, then the new one a clock later
 seq and hold valid together                            hold first
 enqueue during a dequeue                               the enqueue waits one or two clocks
 drop candidate and send candidate together             the drop goes first
-entry shorter than 4 clocks                            lengthened, the next entry ends on time
+entry shorter than 6 clocks                            lengthened, the next entry ends on time
 switch or step between a frame's request and start     the frame leaves as committed, its gate is not checked again
+change request or pending entry write, frame on wire   the frame is not judged against the new list again
 =====================================================  ============================================================
 
 Limits
@@ -392,8 +485,10 @@ time it sampled at the first beat. When a list is in force it checks that
 each frame starts with its gate open and leaves the wire before the close
 (``check_gate``), except a frame requested before a step or within 250
 clocks after it, which leaves as committed. It also checks that no held
-frame is requested more than 160 ns before its S. The checker module adds
-the handshake and no-gap assertions.
+frame is requested more than 160 ns before its S. A gate monitor compares
+the engine's gates and close instants with the model in every clock once
+the entry is found, except within 30 ns of an entry boundary. The checker
+module adds the handshake, no-gap and lookup assertions.
 
 The tests that check gates use a MAC model paced like a 10 Gb/s MAC, a
 beat every 2.3 clocks on average and 6 idle clocks after each frame,
@@ -418,4 +513,7 @@ reset            reset in mid-frame, an offer in the first clock after reset
 pending          entry writes while a change is pending, a step past a pending base time
 rate             300 frames of 60 bytes back to back with 8 clocks of bufm latency
 banks            64-entry lists in both banks, read-back of all 128 entries, the drop limit of a class with eight windows, traffic while the other bank's table is built
+staging          long queues of mixed lengths on a paced MAC, the 8-beat start rule and the one-ahead request rule
+lookup           64-entry list: steps of +-100 us into the first, a middle and the last entry, a step whose lookup position equals the end of entry 31, switches into entries 0, 31 and 63 behind entries of interval 0, lookup to settled within 9 clocks
+switch_guard     a 9,212-byte class 0 frame ready 3 us before a switch to a list that closes class 0 at W, at W + 3 us and at W + 10 us, and a 5,000-byte frame kept for the new list instead of dropped
 ===============  ==============================================================================================================================================
