@@ -184,9 +184,12 @@ kept class 2 open for its first 10 us, the close would be W + 10,000 ns,
 W + 4,400 ns.
 
 A frame chosen before the request, or before an entry write to the pending
-list, is not judged again. Because the switch lies at least 4,096 ns after
-the request, this can matter only for a frame of more than 4,936 bytes
-(3,968 ns on the wire) chosen just before the request.
+list, leaves as committed and is not judged again. The new bound reaches
+selection 5 clocks after the clock of ``change_request`` (or of the entry
+write), so this holds for every frame whose bufm request is raised up to
+5 clocks after it. Because the switch lies at least 4,096 ns after the
+request, such a frame can run into a gate that the new list closes only if
+it is longer than 4,936 bytes (3,968 ns on the wire).
 
 Gate-window drop
 ^^^^^^^^^^^^^^^^
@@ -258,13 +261,13 @@ passes share a second one, on which the engine wins and a pass waits a
 clock. The run table holds both banks, because the engine keeps reading the
 oper table while the admin table is built.
 
-====================  =========  =================================  ========================
-array                 shape      read by                            implementation
-====================  =========  =================================  ========================
-entries               128 x 40   read-back, run-table passes        flops
-end offsets           128 x 32   lookup (oper bank), engine, passes flops
-run table             128 x 256  cycle engine                       one fakeram7_256x256
-====================  =========  =================================  ========================
+====================  =========  ====================================  ========================
+array                 shape      read by                               implementation
+====================  =========  ====================================  ========================
+entries               128 x 40   read-back, run-table passes           flops
+end offsets           128 x 32   lookup (oper bank), engine, passes    flops
+run table             128 x 256  cycle engine                          one fakeram7_256x256
+====================  =========  ====================================  ========================
 
 Change requests
 ^^^^^^^^^^^^^^^
@@ -332,7 +335,8 @@ s+1          position registered into the lookup
 s+2, s+3     compare, priority encode
 s+4          entry's offsets and run-table row read
 s+5, s+6     start instant, close instants
-s+7          the entry's gates and close instants take effect
+s+7          position compared with the entry's end, the entry is taken
+s+8          the entry's gates and close instants are in force
 s+10         selection uses them for classes whose gate can close
 ===========  ==============================================================
 
@@ -473,6 +477,25 @@ Limits
 * ``cycle_time`` must be below 2\ :sup:`30` ns and ``list_length`` 1 to 64.
 * A time-gated frame must reach the head of its queue within 2\ :sup:`31`
   ns of S for the 32-bit compares.
+
+Synthesis
+^^^^^^^^^
+
+The unit alone was synthesized onto ASAP7 and timed at the slow corner
+with ``bash syn/run_synth.sh abt_egate`` (2.778 ns, before placement).
+
+=========================  ==========================================
+cells                      128,050
+macros                     4 (3 fakeram7_2048x39, 1 fakeram7_256x256)
+worst slack                +622.8 ps, TNS 0
+worst slack, gate list     +689.0 ps
+=========================  ==========================================
+
+The three fakeram7_2048x39 macros hold the queues' next-pointer and entry
+RAMs and the fakeram7_256x256 the run table. The worst path lies in the
+class queues (``hold_egate_valid`` to the enqueue register). Most of the
+cells are the gate list flops, their read multiplexers and the lookup's
+128 comparators of 16 bits.
 
 Verification
 ^^^^^^^^^^^^
