@@ -202,6 +202,9 @@ module abt_egate_gcl
   logic                             find_realign;
   logic                             change;
   logic                             step;
+  logic                             overtaken;
+  logic                             rewrite;
+  logic                             request_ok;
   logic                             switch_now;
 
   // Lookup
@@ -262,13 +265,24 @@ module abt_egate_gcl
   );
 
   // A pending list is redone if its entries are written
-  assign runs_start = change || (pending_q && csr_qbv_ctl.entry_write && !init_busy_q);
+  assign rewrite = pending_q && csr_qbv_ctl.entry_write && !init_busy_q;
+  assign runs_start = change || rewrite;
 
-  assign change = csr_qbv_ctl.change_request && init_done;
+  // A request outside the limits is ignored, because the remainder needs a
+  // nonzero cycle and relative times must stay within 2^31 ns
+  assign request_ok = (csr_qbv_ctl.cycle_time != '0) && (csr_qbv_ctl.cycle_time[31:30] == '0) &&
+                      (csr_qbv_ctl.list_length != '0) &&
+                      (csr_qbv_ctl.list_length <= (QbvIndexW + 1)'(QbvEntries));
+  assign change = csr_qbv_ctl.change_request && init_done && request_ok;
   assign step = tbase_step.valid;
 
   // An entry that reaches the cycle time ends the cycle
   assign entry_wrap = (entry_end_q == oper_cycle_q);
+
+  // Short entries can end before the prefetch is done. The engine then
+  // looks up the position afresh, so it never falls behind by more than
+  // one lookup.
+  assign overtaken = advance && !entry_wrap && (entry_end_q != '0) && (pos_q >= next_end_q);
   assign advance = (eng_q == EngRun) && pos_fresh_q && (pos_q >= entry_end_q);
 
   // The found entry and its runs are read straight from the lookup result
@@ -280,7 +294,7 @@ module abt_egate_gcl
   // Position of a find, or the end of the entry just entered. A switch, a
   // step or a realignment discards the lookup in flight.
   assign query_flush = step || switch_now || (fin_q == FinHigh && fin_realign_q);
-  assign query_valid = (eng_q == EngQuery) || advance;
+  assign query_valid = (eng_q == EngQuery) || (advance && !overtaken);
   assign query_pos = (eng_q == EngQuery) ? local_q[31:0] - cycle_start_q[31:0] :
                      (next_end_q == oper_cycle_q) ? 32'd0 : next_end_q;
 
@@ -289,7 +303,7 @@ module abt_egate_gcl
   assign switch_due = switch_known_q && switch_armed_q &&
                       (switch_high_gt_q ||
                        (switch_high_eq_q && (local_q[31:0] >= switch_time_q[31:0])));
-  assign switch_now = switch_due && pending_q && runs_done && !step && !change;
+  assign switch_now = switch_due && pending_q && runs_done && !step && !change && !rewrite;
 
   // Remainder requests, realignment first
   always_comb begin
@@ -298,7 +312,8 @@ module abt_egate_gcl
     rem_subtrahend  = cycle_start_q;
     rem_offset      = '0;
     rem_divisor     = oper_cycle_q;
-    if (rem_user_q == RemFree && fin_q == FinIdle && !step && !change && !cycle_carry_q) begin
+    if (rem_user_q == RemFree && fin_q == FinIdle && !step && !change && !rewrite &&
+        !cycle_carry_q) begin
       if (realign_q && oper_valid_q) begin
         rem_start       = 1'b1;
         rem_for_realign = 1'b1;
@@ -404,12 +419,15 @@ module abt_egate_gcl
         end
       end
 
-      // A new request replaces the pending one
+      // A new request replaces the pending one, and a write to the pending
+      // list counts as a new request with the same base, cycle and length
       if (change) begin
         pending_q      <= 1'b1;
         admin_base_q   <= csr_qbv_ctl.base_time;
         admin_cycle_q  <= csr_qbv_ctl.cycle_time;
         admin_length_q <= csr_qbv_ctl.list_length;
+      end
+      if (change || rewrite) begin
         switch_known_q <= 1'b0;
         switch_calc_q  <= 1'b1;
         if (rem_user_q == RemSwitch) begin
@@ -561,6 +579,12 @@ module abt_egate_gcl
               next_wrap_q <= (next_end_q == oper_cycle_q);
               catching_q  <= 1'b0;
               eng_q       <= EngLook;
+              if (overtaken) begin
+                entry_end_q   <= '0;
+                find_switch_q <= 1'b0;
+                next_wrap_q   <= 1'b0;
+                eng_q         <= EngQuery;
+              end
             end
           end
 
@@ -611,8 +635,9 @@ module abt_egate_gcl
       near_low_d_q       <= '0;
       near_q             <= 1'b0;
     end else begin
-      if (!(rem_start && !rem_for_realign) && (switch_calc_q || change || step)) begin
-        floor_q <= local_q[31:0] + SwitchMarginNs;
+      // Taken from the undelayed time, so that it follows a step at once
+      if (!(rem_start && !rem_for_realign) && (switch_calc_q || change || rewrite || step)) begin
+        floor_q <= tbase_local_time.ns[31:0] + SwitchMarginNs;
       end
 
       // Distance to the instant, in halves over three clocks

@@ -1592,6 +1592,81 @@ module tb_egate;
     gate_check_after = longint'(local_time.ns) + 100;
     traffic(60, 1000, 10, 40);
     wait_drained(200000);
+
+    // An entry written 1 us before the switch instant moves the switch to
+    // the first cycle start at least 4,096 ns after the write
+    list_gates[0] = 8'hAA;
+    list_iv[0] = 2000;
+    list_gates[1] = 8'h55;
+    list_iv[1] = 2000;
+    load_list(2);
+    base = longint'(local_time.ns) + 30000;
+    change_request(base, 4000, 2, t_req);
+    while (longint'(local_time.ns) < base - 1000) @(posedge clk);
+    t_step = longint'(local_time.ns);
+    list_gates[1] = 8'h5F;
+    write_entry(1, list_gates[1], 32'(list_iv[1]));
+    while (!qbv_switched && cyc < 8000000) @(posedge clk);
+    sw = longint'(local_time.ns);
+    begin
+      longint first_lo = expected_switch(base, 4000, t_step);
+      longint first_hi = expected_switch(base, 4000, t_step + 30);
+      if (first_lo == base || sw < first_lo || sw > first_hi + 14) begin
+        $display("ERROR: switch after a late entry write expected at %0d seen %0d", first_lo, sw);
+        errors++;
+      end else begin
+        $display("switch after a late entry write at %0d, %0d ns after the base", sw, sw - base);
+      end
+    end
+    gate_model.load(longint'(u_dut.u_gcl.cycle_start_q), 4000, 2, list_gates, list_iv);
+    traffic(40, 1000, 10, 40);
+    wait_drained(200000);
+  endtask
+
+  // 64 entries of 15 ns, shorter than the 6-clock prefetch. Class 1 is open
+  // in entries 0 to 31 and class 0 in the rest, 480 ns each. The engine
+  // must not drift, so 60-byte frames (196 ns) keep passing.
+  task automatic test_short();
+    longint t_req;
+    longint sw;
+    eth_duty   = 45;
+    eth_paced  = 1;
+    gate_model = new();
+    qbv_ctl.enable <= 1'b1;
+    for (int i = 0; i < 64; i++) begin
+      list_gates[i] = (i < 32) ? 8'h02 : 8'h01;
+      list_iv[i] = 15;
+    end
+    load_list(64);
+
+    // Requests outside the limits are ignored
+    change_request(0, 960, 0, t_req);
+    change_request(0, 960, 65, t_req);
+    change_request(0, 0, 64, t_req);
+    change_request(0, 32'h4000_0000, 64, t_req);
+    wait_cycles(2000);
+    if (qbv_status.change_pending || qbv_status.oper_valid || switch_pulses != 0) begin
+      $display("ERROR: requests outside the limits expected ignored seen status %b, %0d switches",
+               qbv_status, switch_pulses);
+      errors++;
+    end
+    change_request(0, 960, 64, t_req);
+    sw = expected_switch(0, 960, t_req);
+    await_switch(sw, 40000);
+    gate_model.load(sw, 960, 64, list_gates, list_iv);
+    for (int i = 0; i < 60; i++) begin
+      send_seq(make_frame(60, i % 2, 0, 0));
+      wait_cycles($urandom_range(20, 200));
+    end
+    wait_drained(200000);
+    begin
+      longint t = longint'(local_time.ns);
+      longint seen = longint'(u_dut.u_gcl.cycle_start_q);
+      if (seen != gate_model.cycle_start(t) && seen != gate_model.cycle_start(t) - 960) begin
+        $display("ERROR: engine cycle start expected %0d seen %0d", gate_model.cycle_start(t), seen);
+        errors++;
+      end
+    end
   endtask
 
   // Both banks hold 64 entries. We read back all 128, check the longest
@@ -2025,6 +2100,7 @@ module tb_egate;
       "banks":        test_banks();
       "staging":      test_staging();
       "lookup":       test_lookup();
+      "short":        test_short();
       "switch_guard": test_switch_guard();
       default: begin
         $display("ERROR: test name expected a known test seen %s", test_name);
