@@ -517,7 +517,9 @@ disabled all gates are open.
      - 1 CHANGE
      - W1, reads 0
      - 0
-     - Writing 1 strobes ``change_request``.
+     - Writing 1 strobes ``change_request``. Egate ignores a request whose
+       cycle time is 0 or 2^30 ns or more, or whose list length is 0 or
+       over 64.
    * - 0x304
      - QBV_STATUS
      - 0 OPER_BANK
@@ -585,7 +587,8 @@ disabled all gates are open.
      - 31:0
      - RW
      - 0
-     - Interval of the entry (ns).
+     - Interval of the entry (ns), 0 or at least 17. A shorter nonzero
+       entry can show late or not at all.
    * - 0x330
      - QBV_READ_CTRL
      - 5:0 INDEX
@@ -642,7 +645,9 @@ switch only classes whose gate is open in every entry of the new list may
 start a frame, and the same holds for the list in force for about 85
 clocks after a time step. A change request or
 an entry write to the pending list does not recall a frame that is
-already chosen or on the wire.
+already chosen or on the wire. An entry write to the pending list counts
+as a new request with the same base time, cycle time and length, so the
+switch moves to a cycle start at least 4,096 ns after the write.
 
 Stream tables
 ~~~~~~~~~~~~~

@@ -171,12 +171,15 @@ closes under whichever list runs at each instant of its transmission.
 Until W is known (75 clocks after the request, or after a realignment), we
 use the earliest instant the switch can have, T + 4,096 ns with T the local
 time when the computation starts, and r = 0. Until the new list's run
-table is ready we use r = 0. Both only delay frames. The bound applies while
+table is ready we use r = 0. Both only delay frames. A step, a new request
+and an entry write to the pending list make W unknown again in their own
+clock, so a known W never outlives the time base or the list it was
+computed from. The bound applies while
 ``enable`` is 1 and W lies within 2\ :sup:`30` ns of local time.
 
 For example, take a running list that keeps class 2 open throughout, and
 a switch at W to a list whose cycle starts with class 2 closed for 2 us and
-then open for 10 us. A 9,212-byte class 2 frame (7,390 + 128 ns) is at the
+then open for 10 us. A 9,212-byte class 2 frame (7,389 + 128 ns) is at the
 head 3 us before W. Its close is W, 3 us away, so it waits, and it starts
 once the new list opens class 2 at W + 2,000 ns. If the new list instead
 kept class 2 open for its first 10 us, the close would be W + 10,000 ns,
@@ -204,18 +207,23 @@ it is also longer than the longest run of its class in the new list,
 because it may start after the switch. No head is dropped until the new
 list's run table is ready. The 32 ns (``DropSlackNs``) covers the clocks
 between a gate opening and the first verdict, so any head that is kept
-does pass at the start of its longest window. The head is requested from bufm with
-``discard`` set, and ``egate_csr_drop_valid`` pulses the clock after the
+passes at the start of its longest window. A window that opens at a switch
+instant is the exception. Selection sees the new gates 10 clocks after the
+switch, which itself follows the instant by up to 8 ns, so a head within
+about 4 ns of the limit waits for the next such window. The head is
+requested from bufm with ``discard`` set, and ``egate_csr_drop_valid`` pulses the clock after the
 request is taken. A class whose gate never closes has no limit. The
 longest runs are computed with the run table and replaced at every switch,
 so every head is checked against every new list. With the list disabled,
 or before any list is in force, nothing is dropped. A frame that fits only
 a window that spans the switch instant (open at the end of the running
-list and at the start of the new one) is dropped after the switch.
+list and at the start of the new one) is longer than the longest run of
+either list, so it is dropped at the head as soon as the new list's run
+table is ready.
 
 For example, with class 2 open for 5 us per cycle the longest kept frame
 is 6,026 bytes (4,840 + 128 + 32 = 5,000 ns). A 9,212-byte frame needs
-7,390 + 128 ns and is dropped.
+7,389 + 128 ns and is dropped.
 
 Gate control list
 ^^^^^^^^^^^^^^^^^
@@ -231,8 +239,14 @@ The list runs on local time, in whole nanoseconds. Cycle starts are
 base + n x cycle_time. In a cycle, entry i starts where entry i-1 ended and
 ends at the sum of the intervals so far. The last entry of the list, and
 the first entry whose end reaches cycle_time, end at cycle_time. Entries
-after that one are not used. With ``enable`` low every gate is open and no
-class has a close. Until the first switch every gate is open.
+after that one are not used. Entries of interval 0, entries after the one
+that reaches cycle_time and entries past ``list_length`` last no time, so
+they never run, take no part in the run table and do not count when we ask
+whether a gate is open in every entry. For example, with 0x81 for 5 us,
+0x00 for 0 and 0x81 for 5 us in a 10 us cycle, classes 0 and 7 never
+close, and a 9,212-byte class 0 frame is sent. With ``enable`` low every
+gate is open and no class has a close. Until the first switch every gate
+is open.
 
 For example, take a 10 us cycle with these entries:
 
@@ -277,8 +291,9 @@ Change requests
 switch instant and the run table of the admin bank. The switch instant is
 the first cycle start of the new list at or after both the base time and
 T + 4,096 ns, where T is local time in the clock the computation starts.
-That is the clock after the request, or after a step the clock the
-remainder engine is free again:
+That is the clock after the request (an entry write to the pending list
+counts as a request with the same base, cycle time and length), or after
+a step the clock the remainder engine is free again:
 
 * base >= T + 4,096: the switch is at base.
 * otherwise: the switch is at T' + (cycle_time - r), or at T' if r = 0,
@@ -454,13 +469,13 @@ Where requests meet
 case                                                   outcome
 =====================================================  ============================================================
 change request while another is pending                the new request replaces it, the old list never comes into force
-entry write while a change is pending                  the run table is recomputed, the switch waits for it
+entry write while a change is pending                  a new request with the same base, cycle time and length
 entry write while no change is pending                 the admin bank changes, the running list does not
 change request in the clock of a switch                the switch waits, the new request is computed
-step while a change is pending                         the switch instant is computed again, after the realignment, from local time then
+step while a change is pending                         the instant is dropped in the step's clock and computed again after the realignment
 step while a realignment runs                          the realignment starts again (measured 121 and 143 clocks)
 step and change request together                       realignment first, then the switch instant
-switch while a realignment runs                        the realignment is abandoned, the new list is looked up from its cycle start
+switch while a realignment runs                        cannot happen, a step drops the instant and a miss follows a switch
 ``enable`` toggled                                     takes effect in the next clock, the list keeps running
 read-back of the address being written                 the old value, then the new one a clock later
 seq and hold valid together                            hold first
@@ -474,7 +489,14 @@ change request or pending entry write, frame on wire   the frame is not judged a
 Limits
 ^^^^^^
 
-* ``cycle_time`` must be below 2\ :sup:`30` ns and ``list_length`` 1 to 64.
+* A change request with ``cycle_time`` 0 or 2\ :sup:`30` ns or more, or
+  ``list_length`` 0 or over 64, is ignored. ``change_pending`` stays as it
+  was and no switch follows.
+* Every interval that is not 0 should be at least 17 ns (6 clocks). A
+  shorter entry shows late or not at all, because the engine looks up the
+  position afresh when it takes an entry that has already ended, so the
+  gates never lag local time by more than one lookup (7 clocks). Frames
+  are still judged against the list's close instants.
 * A time-gated frame must reach the head of its queue within 2\ :sup:`31`
   ns of S for the 32-bit compares.
 
@@ -533,10 +555,11 @@ sync             300 Syncs, tagged and untagged, random times, increment changin
 backpressure     ``m_eth_tready`` duty from 5% to 100%
 step             six steps of +-100 us, two of them during a realignment
 reset            reset in mid-frame, an offer in the first clock after reset
-pending          entry writes while a change is pending, a step past a pending base time
+pending          entry writes while a change is pending, one of them 1 us before the switch instant, a step past a pending base time
 rate             300 frames of 60 bytes back to back with 8 clocks of bufm latency
 banks            64-entry lists in both banks, read-back of all 128 entries, the drop limit of a class with eight windows, traffic while the other bank's table is built
 staging          long queues of mixed lengths on a paced MAC, the 8-beat start rule and the one-ahead request rule
 lookup           64-entry list: steps of +-100 us into the first, a middle and the last entry, a step whose lookup position equals the end of entry 31, switches into entries 0, 31 and 63 behind entries of interval 0, lookup to settled within 9 clocks
+short            64 entries of 15 ns with 60-byte frames of the two classes they open, requests outside the limits
 switch_guard     a 9,212-byte class 0 frame ready 3 us before a switch to a list that closes class 0 at W, at W + 3 us and at W + 10 us, and a 5,000-byte frame kept for the new list instead of dropped
 ===============  ==============================================================================================================================================
