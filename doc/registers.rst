@@ -523,7 +523,9 @@ disabled all gates are open.
      - 1 CHANGE
      - W1, reads 0
      - 0
-     - Writing 1 strobes ``change_request``.
+     - Writing 1 strobes ``change_request``. Egate ignores a request whose
+       cycle time is 0 or 2^30 ns or more, or whose list length is 0 or
+       over 64.
    * - 0x304
      - QBV_STATUS
      - 0 OPER_BANK
@@ -591,7 +593,8 @@ disabled all gates are open.
      - 31:0
      - RW
      - 0
-     - Interval of the entry (ns).
+     - Interval of the entry (ns), 0 or at least 17. A shorter nonzero
+       entry can show late or not at all.
    * - 0x330
      - QBV_READ_CTRL
      - 5:0 INDEX
@@ -628,7 +631,29 @@ one).
 
 Reads of QBV_READ_INTERVAL take ``egate_csr_qbv_entry`` as it is in the
 cycle of the read, so egate must show the entry selected by QBV_READ_CTRL
-within two cycles of a change of the selection.
+within two cycles of a change of the selection (it shows it after one).
+
+During a switch software sees the following. From the CHANGE write until
+the switch, CHANGE_PENDING reads 1 and OPER_BANK still names the running
+bank. In the clock of the switch OPER_BANK flips, OPER_VALID is 1,
+CHANGE_PENDING falls and QBV_SWITCH is raised. Both banks read back as
+they were written, and QBV_ENTRY_CTRL then writes the bank that was in
+force before. The switch instant is the first cycle start of the new list
+at or after the base time and at least 4,096 ns after the request, as
+given in the egate section.
+
+On the wire the change starts earlier than the switch. While a change is
+pending, egate starts a frame only if it leaves the wire before its gate
+closes under the running list up to the switch instant and under the new
+list after it, and a head frame is counted in R2E_DROP_GATE_WINDOW only if
+neither list has a window long enough for it. For 9 clocks after the
+switch only classes whose gate is open in every entry of the new list may
+start a frame, and the same holds for the list in force for about 85
+clocks after a time step. A change request or
+an entry write to the pending list does not recall a frame that is
+already chosen or on the wire. An entry write to the pending list counts
+as a new request with the same base time, cycle time and length, so the
+switch moves to a cycle start at least 4,096 ns after the write.
 
 Stream tables
 ~~~~~~~~~~~~~
