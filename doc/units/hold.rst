@@ -491,8 +491,8 @@ It runs with 4 slots, a 2-entry sorter, ``slot_limit`` 1, 2 frames,
 ``late_tolerance`` half a slot, ``max_hold`` 1.5 slots, one forward and one
 backward step, arrivals and steps in the first 3 slots after the start or
 the forward step, and release times within half a slot of local time. The
-run in ``make model`` explored 893,386 states in 90 s (138 s with rumur and
-the compiler, on a loaded machine) and found no error. With two backward
+run in ``make model`` explored 893,386 states in 51 s (63 s with rumur and
+the compiler, and up to 138 s on a loaded machine) and found no error. With two backward
 steps, arrivals and steps over 4 slots and release times from a slot before
 to a slot after local time it reached 6,375,187 states and ran 780 s on a loaded machine, so
 those were cut.

@@ -416,11 +416,12 @@ var
   want_load, want_replay, want_admit: boolean;
   grant_load, grant_replay, grant_admit: boolean;
   force_due, h_move, fetch, trigger, drain_done, lag_turn: boolean;
-  giant_now, turn_now: boolean;
+  giant_now, turn_now, sweep_pending: boolean;
 begin
   -- Signals from the state at the start of the cycle
   giant_now := giant_pulse;
   turn_now := turn_pulse;
+  sweep_pending := flush & !flush_started;
   force_due := drain | (flush & sweep_giant);
   fetch := op = OpFetch;
   h_move := hst != 0 & pend = 0 & !fetch;
@@ -571,7 +572,7 @@ begin
   elsif giant_now then
     giant := true;
   endif;
-  if turn_now & !(flush & !flush_started) then epoch := !epoch; endif;
+  if turn_now & !sweep_pending then epoch := !epoch; endif;
   if drain_done then drain := false; endif;
   if !flush & !trigger then sweep_giant := false; endif;
   if !flush & !trigger & q_count = 0 then undefine restart; endif;
