@@ -50,6 +50,9 @@ module abt_hold
   localparam int unsigned InfoW = TimeW + 2 * CellW + LenW + ClassW + $bits(abt_flags_t) - CellW;
   localparam int unsigned SorterCountW = $clog2(NumSorterEntries + 1);
   localparam int unsigned FreeDepth = 4;
+  localparam int unsigned EpochW = 3;
+
+  typedef logic [EpochW-1:0] epoch_t;
 
   // Egress lead time in ns: half a slot
   localparam logic [KeyW-1:0] LeadNs = KeyW'(128);
@@ -89,7 +92,7 @@ module abt_hold
   logic                  admit_past;
   logic                  admit_stale;
   logic                  admit_stale_next;
-  logic                  list_epoch;
+  epoch_t                list_epoch;
   logic                  info_valid;
   logic                  info_ready;
   logic      [ PtrW-1:0] info_cell;
@@ -102,7 +105,8 @@ module abt_hold
   abt_hold_admit #(
       .NumCells(NumCells),
       .KeyW    (KeyW),
-      .InfoW   (InfoW)
+      .InfoW   (InfoW),
+      .EpochW  (EpochW)
   ) u_admit (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -157,7 +161,8 @@ module abt_hold
   abt_hold_list #(
       .NumSlots(NumSlots),
       .NumCells(NumCells),
-      .KeyW    (KeyW)
+      .KeyW    (KeyW),
+      .EpochW  (EpochW)
   ) u_list (
       .clk                (clk),
       .rst_n              (rst_n),

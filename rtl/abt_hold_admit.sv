@@ -10,6 +10,7 @@ module abt_hold_admit
     parameter int unsigned NumCells = Cells,
     parameter int unsigned KeyW = 22,
     parameter int unsigned InfoW = 111,
+    parameter int unsigned EpochW = 3,
     localparam int unsigned PtrW = $clog2(NumCells)
 ) (
     input logic          clk,
@@ -37,7 +38,9 @@ module abt_hold_admit
     output logic                 admit_past,
     output logic                 admit_stale,
     output logic                 admit_stale_next,
-    input  logic                 list_epoch,
+
+    // Turn steps seen by the list engine
+    input logic [EpochW-1:0] list_epoch,
 
     // Frame fields for release
     output logic             info_valid,
@@ -74,6 +77,8 @@ module abt_hold_admit
     logic [79:0] boundary;
     logic [79:0] retire_time;
   } floor_t;
+
+  typedef logic [EpochW-1:0] epoch_t;
 
   localparam int unsigned InDepth = 2;
   localparam int unsigned CalcCycles = 7;
@@ -186,9 +191,9 @@ module abt_hold_admit
   logic                   p_leave;
 
   // Step epoch of the late test
-  logic        [     1:0] epoch_delay_q;
-  logic                   h_epoch_q;
-  logic                   p_epoch_q;
+  epoch_t      [     1:0] epoch_delay_q;
+  epoch_t                 h_epoch_q;
+  epoch_t                 p_epoch_q;
 
   abt_sync_fifo #(
       .Width($bits(abt_desc_t)),
@@ -433,7 +438,7 @@ module abt_hold_admit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       epoch_delay_q <= '0;
-      h_epoch_q     <= 1'b0;
+      h_epoch_q     <= '0;
     end else begin
       epoch_delay_q <= {epoch_delay_q[0], list_epoch};
       if (advance_back) begin
@@ -449,7 +454,7 @@ module abt_hold_admit
       p_admit_q  <= 1'b0;
       p_reason_q <= DropLate;
       p_past_q   <= 1'b0;
-      p_epoch_q  <= 1'b0;
+      p_epoch_q  <= '0;
     end else begin
       if (p_leave) begin
         p_valid_q <= 1'b0;

@@ -12,6 +12,7 @@ module abt_hold_list
     parameter int unsigned NumSlots = 2048,
     parameter int unsigned NumCells = Cells,
     parameter int unsigned KeyW = 22,
+    parameter int unsigned EpochW = 3,
     localparam int unsigned SlotW = $clog2(NumSlots),
     localparam int unsigned AbsW = SlotW + 3,
     localparam int unsigned TurnW = AbsW - SlotW,
@@ -21,12 +22,14 @@ module abt_hold_list
     input  logic rst_n,
     output logic init_done,
 
-    input  logic [     3:0] cfg_slot_limit,
-    input  logic [    31:0] cfg_late_tolerance,
-    input  logic [AbsW-1:0] time_slot,
-    input  logic            time_giant_step,
-    input  logic            time_turn_step,
-    output logic            list_epoch,
+    input logic [     3:0] cfg_slot_limit,
+    input logic [    31:0] cfg_late_tolerance,
+    input logic [AbsW-1:0] time_slot,
+    input logic            time_giant_step,
+    input logic            time_turn_step,
+
+    // Turn steps, as a count
+    output logic [EpochW-1:0] list_epoch,
 
     // Admission request, one frame held until its operation ends
     input  logic                 admit_valid,
@@ -86,6 +89,8 @@ module abt_hold_list
     logic            stale;
   } queued_t;
 
+  typedef logic [EpochW-1:0] epoch_t;
+
   typedef enum logic [2:0] {
     OpInit,
     OpIdle,
@@ -113,7 +118,7 @@ module abt_hold_list
   logic        [      1:0] flush_delay_q;
   logic        [  SlotW:0] flush_left_q;
   logic        [ AbsW-1:0] restart_slot_q;
-  logic                    epoch_q;
+  epoch_t                  epoch_q;
   queued_t                 queue_first_q;
   logic        [ PtrW-1:0] queue_tail_q;
   logic        [   PtrW:0] queue_count_q;
@@ -394,7 +399,7 @@ module abt_hold_list
       flush_delay_q   <= '0;
       flush_left_q    <= '0;
       restart_slot_q  <= '0;
-      epoch_q         <= 1'b0;
+      epoch_q         <= '0;
       queue_first_q   <= '0;
       queue_tail_q    <= '0;
       queue_count_q   <= '0;
@@ -411,12 +416,11 @@ module abt_hold_list
     end else begin
       // Flush and drain state. The restart slot is the earliest slot that a
       // frame judged after the trigger can have. A giant step that comes
-      // during a sweep is kept for the next one. A second step before the
-      // sweep has started leaves the epoch alone, because frames judged
-      // before the first step may still wait in admission and would look
-      // current again.
-      if (init_done_q && time_turn_step && !(flush_q && !flush_started_q)) begin
-        epoch_q <= !epoch_q;
+      // during a sweep is kept for the next one. The epoch counts turn
+      // steps, so that a frame judged before two close steps still looks
+      // judged before the second one.
+      if (init_done_q && time_turn_step) begin
+        epoch_q <= epoch_q + 1'b1;
       end
       if (init_done_q && time_giant_step) begin
         giant_q <= 1'b1;

@@ -252,21 +252,20 @@ request, because the queue does not hold its tail, length and class.
 A forward step of a turn or more leaves every frame held before it due,
 because ``max_hold + late_tolerance`` is less than a turn. Every frame held
 before such a step therefore has a smaller S than every frame judged after
-it. An epoch bit flips on each such step, and a frame whose late test was
-made before the step is marked as it leaves admission. The sweep does not
+it. An epoch count (3 bits) goes up on each such step, and a frame whose late
+test was made before the step is marked as it leaves admission. The sweep does not
 start until those frames have left admission. A marked frame whose slot is
 in range of the loader goes ahead of the sweep and is swept with its slot.
 A marked frame that is not in range joins the queue and later goes straight
 into the sorter.
 
-A further step of a turn or more that comes after the sweep has been
-triggered, but before its first load, leaves the epoch bit as it is. Frames
-judged before the first step may still wait in admission then, and a second
-flip would make them look current again while a frame judged between the two
-steps looked marked. The sweep would wait for the marked frame, which waits
-behind a frame that cannot join the queue, and hold would hang. Frames judged
-between the two steps are then treated like frames judged after the second
-one.
+The epoch is a count rather than a bit because of two such steps close
+together. With a bit, the second step flipped it back, so a frame judged
+before the first step that still waited in admission looked current again
+while the frame behind it, judged between the steps, looked marked. The sweep
+then waited for the marked frame, which waited behind a frame that could not
+join the queue, and hold hung. The count aliases only after eight such steps
+while one frame is still in admission.
 
 After a step of two turns or more, sorter keys of the frames held before it
 may alias into the future, so the sweep and the following drain release
@@ -400,10 +399,10 @@ Meeting points
    * - Forward step of a turn or more during a sweep or its queue
      - The next sweep starts once the queue is empty. Frames judged after the
        step wait in admission until then.
-   * - Second forward step of a turn or more before the first load of the
-       sweep
-     - The epoch bit keeps its value, so frames judged before the first step
-       stay marked.
+   * - Second forward step of a turn or more while frames judged before the
+       first are still in admission
+     - Those frames stay marked, and frames judged between the steps are
+       marked too.
    * - Backward step with frames in admission
      - Applied when the offset stage is empty. Frames behind it see the new
        record, and frames ahead of it count in its boundary.
@@ -491,8 +490,9 @@ It runs with 4 slots, a 2-entry sorter, ``slot_limit`` 1, 2 frames,
 ``late_tolerance`` half a slot, ``max_hold`` 1.5 slots, one forward and one
 backward step, arrivals and steps in the first 3 slots after the start or
 the forward step, and release times within half a slot of local time. The
-run in ``make model`` explored 893,386 states in 51 s (63 s with rumur and
-the compiler, and up to 138 s on a loaded machine) and found no error. With two backward
+run in ``make model`` explored 893,386 states and found no error, in 51 s
+(63 s with rumur and the compiler) on a quiet machine and in 154 s (232 s)
+on a loaded one. With two backward
 steps, arrivals and steps over 4 slots and release times from a slot before
 to a slot after local time it reached 6,375,187 states and ran 780 s on a loaded machine, so
 those were cut.
@@ -529,10 +529,13 @@ deadlock in the unit. Frame A was judged before a step of 1.25 turns and
 waited in the pend register while a load was walked, and frame B was judged
 after it. A second such step flipped the epoch bit back before the sweep
 started, so A looked current and lay outside the queue's range, and B looked
-marked, so the sweep waited for B. The epoch bit now keeps its value while a
-sweep is triggered but not started, and ``hold_epoch_steps`` reproduces the
-case in the unit. That copy is not part of ``make model``, because its state
-space is larger.
+marked, so the sweep waited for B. Keeping the bit while a sweep was
+triggered but not started was not enough, because the copy then found the
+same hang with a first step that the loader walked instead of sweeping. The
+epoch is now a count. ``hold_epoch_steps`` reproduces the first case in the
+unit. That copy is not part of ``make model``, because its state space is
+larger. With the count, that copy explored 4,910,000 states in 629 s without
+an error, short of its whole state space.
 
 An earlier model without the sweep queue found the following, each covered
 by the ``hold_counterexamples`` test:

@@ -33,7 +33,7 @@ type
     loc: where_t;
     r: tval;
     s: tval;
-    ep: boolean;   -- epoch of the late test
+    ep: 0..FWDMAX;   -- epoch of the late test
   end;
 
   entry_t: record
@@ -84,7 +84,7 @@ var
   sweep_giant: boolean;
   giant: boolean;
   drain: boolean;
-  epoch: boolean;
+  epoch: 0..FWDMAX;        -- turn steps so far, as the unit counts them
   q_first: fptr;
   q_tail: fptr;
   q_count: 0..NFR;
@@ -383,7 +383,7 @@ begin
   sweep_giant := false;
   giant := false;
   drain := false;
-  epoch := false;
+  epoch := 0;
   q_first := 0;
   q_tail := 0;
   q_count := 0;
@@ -416,12 +416,11 @@ var
   want_load, want_replay, want_admit: boolean;
   grant_load, grant_replay, grant_admit: boolean;
   force_due, h_move, fetch, trigger, drain_done, lag_turn: boolean;
-  giant_now, turn_now, sweep_pending: boolean;
+  giant_now, turn_now: boolean;
 begin
   -- Signals from the state at the start of the cycle
   giant_now := giant_pulse;
   turn_now := turn_pulse;
-  sweep_pending := flush & !flush_started;
   force_due := drain | (flush & sweep_giant);
   fetch := op = OpFetch;
   h_move := hst != 0 & pend = 0 & !fetch;
@@ -572,7 +571,7 @@ begin
   elsif giant_now then
     giant := true;
   endif;
-  if turn_now & !sweep_pending then epoch := !epoch; endif;
+  if turn_now then epoch := epoch + 1; endif;
   if drain_done then drain := false; endif;
   if !flush & !trigger then sweep_giant := false; endif;
   if !flush & !trigger & q_count = 0 then undefine restart; endif;
@@ -653,7 +652,7 @@ begin
   flush_started := false;
   flush_left := 0;
   giant := false;
-  epoch := false;
+  epoch := 0;
   q_first := 0;
   q_tail := 0;
   undefine rec;
