@@ -1,11 +1,13 @@
 Design review
 =============
 
-The plan was reviewed twice by engineers who had no part in it and read
-only the requirements and the plan. They worked concrete cases through it
-and reported only faults they could show. The table keeps each finding
-that held for the plan, with its failing case, its severity, the change
-made and the test or run that covers it.
+The plan was reviewed twice from the requirements and the plan alone,
+by working concrete cases through it. Only faults that could be shown
+were kept. The table keeps each finding with its failing case, its
+severity, the change made and the test or run that covers it. Rows 17
+to 19 and 23 came from reading the RTL and from the top-level gate
+checks. The changed gate list and sequence timeout then had the same
+plan review, which gave rows 20 to 22 and 24.
 
 .. list-table::
    :header-rows: 1
@@ -143,3 +145,70 @@ made and the test or run that covers it.
      - A per-stream timeout, longer than the radio's delay spread, after
        which the next frame becomes the new base.
      - seq_review (0 to 40 accepted, sender restarts at 0, a frame per millisecond)
+   * - 17
+     - The gate list after a time step. The engine finds the running entry
+       by walking the list RAM, about 79 + 4 x (k + 1) clocks for entry k,
+       a loop that searches a RAM.
+     - medium
+     - Both banks and the end offset of every entry are kept in flops. A
+       three-clock parallel compare and priority encode finds the entry
+       whatever its index.
+     - egate_lookup (steps and switches into entries 0, 31 and 63, a step onto an entry boundary), egate_step
+   * - 18
+     - A 9,212-byte class-2 frame due 6 us before a list switch. The guard
+       band looks only at the running list, so the frame starts and runs
+       1,394 ns into a gate that the new list closes at the switch.
+     - high
+     - While a change is pending, a class that is open at the switch closes
+       where the new list first closes it. Until the switch instant is
+       known the earliest possible switch is used.
+     - egate_switch_guard, gates_jumbo_switch (top)
+   * - 19
+     - A jumbo frame too long for the running list but short enough for a
+       pending list is dropped as too long for its window.
+     - medium
+     - A head is dropped only if neither the running nor the pending list
+       has a window long enough for it.
+     - egate_switch_guard, gates_jumbo_switch (top)
+   * - 20
+     - 64 entries of 15 ns in a 960 ns cycle. Every entry takes at least 6
+       clocks, so the engine falls 107 ns further behind every cycle, and
+       60-byte frames of a class open for 480 ns never pass the guard
+       band.
+     - medium
+     - An entry that has already ended when it is taken makes the engine
+       look the position up again. The minimum entry length is stated.
+     - egate_short
+   * - 21
+     - A +1,000 ns step 1,200 ns before an armed switch that closes class
+       3. During the realignment a 1,500-byte frame is judged against a
+       bound past the switch and runs into the closed gate.
+     - medium
+     - A step drops the known switch instant in its own clock, and the guard
+       band falls back to the earliest possible switch.
+     - egate_step, gates_step (top, a list pending across a forward step)
+   * - 22
+     - An entry write to the pending list 1 us before the switch closes
+       class 5 for 2 us. A frame judged against the old entry runs into
+       the new gate, or the whole list starts 1.1 us late.
+     - medium
+     - An entry write to a pending list counts as a new change request.
+     - egate_pending (late entry write)
+   * - 23
+     - A stream silent for a multiple of 2^32 slices (about 3.3 days), or a
+       time load of that size. The 32-bit difference aliases, so the
+       timeout is missed and a restarted sender's frames are dropped as
+       duplicates.
+     - medium
+     - A stale bit per stream, set by a scrub of the state RAM in free
+       cycles and by a forward jump of schedule time, makes any longer
+       silence expire.
+     - seq_age (jumps just past the alias period, a slow climb through it, the scrub against a write-back)
+   * - 24
+     - A kept head whose longest window opens at a switch instant. Selection
+       sees the new gates about 36 ns after the switch, more than the
+       32 ns drop slack, so the head misses that first window.
+     - low
+     - None. The frame leaves in the next cycle's window. The limit is
+       stated in the egate specification.
+     - none
