@@ -534,8 +534,8 @@ triggered but not started was not enough, because the copy then found the
 same hang with a first step that the loader walked instead of sweeping. The
 epoch is now a count. ``hold_epoch_steps`` reproduces the first case in the
 unit. That copy is not part of ``make model``, because its state space is
-larger. With the count, that copy explored 4,910,000 states in 629 s without
-an error, short of its whole state space.
+larger. With the count, that copy explored 8,970,000 states without an error
+before its time limit of 1,000 s, short of its whole state space.
 
 An earlier model without the sweep queue found the following, each covered
 by the ``hold_counterexamples`` test:
