@@ -33,7 +33,8 @@ its own seeded xorshift generator, so a run repeats exactly.
 
 After the start-up load of the time the tests wait 25 us before traffic,
 because hold sweeps its wheel after a forward step of more than two turns
-(about 6,144 cycles) and holds admission back meanwhile. Only
+(about 6,144 cycles), and frames admitted meanwhile wait in its sweep
+queue. Only
 held_after_load sends frames in that window. Because the runner starts
 from random initial state, the testbench raises ``rst_n`` for 1 ps at time
 0 before asserting it, so that the asynchronous reset sees a falling
