@@ -39,9 +39,11 @@ model:
 synth:
 	bash syn/run_synth.sh
 
-# Layout at reduced sizes and the gate-level run, outside CI
+# Layout unit by unit at reduced sizes and the gate-level run, outside CI
+PNR_UNITS ?= abt_tbase abt_stamp abt_parse abt_csr abt_seq abt_hold abt_bufm abt_egate
+
 pnr:
-	bash syn/run_pnr.sh
+	@status=0; for unit in $(PNR_UNITS); do bash syn/run_pnr.sh $$unit || status=1; done; exit $$status
 
 gates:
 	bash dv/gate/run.sh

@@ -130,9 +130,10 @@ module abt_gate_tb;
     checks = 0;
   end
 
+  // Only the first errors are printed, an unknown output repeats every cycle
   task automatic fail(input string what);
     errors++;
-    $display("ERROR cycle %0d: %s", cycle, what);
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, what);
   endtask
 
   // CRC-16/CCITT-FALSE, bit by bit
@@ -146,108 +147,123 @@ module abt_gate_tb;
   endfunction
 
   // Frame contents
-  // Frame bytes come from a small LCG seeded by the frame number, so every
-  // run sends the same frames.
-  logic [7:0] eth_bytes[EthFrames][MaxBytes];
-  int         eth_len[EthFrames];
-  logic [79:0] eth_stamp[EthFrames];
-  logic [7:0] radio_bytes[RadioFrames][MaxBytes];
-  int         radio_len[RadioFrames];
+  // Frames are kept in flat byte memories, frame k at k * MaxBytes, because
+  // Icarus takes no unpacked arrays as task ports. Source frames 0 to 4 go to
+  // s_eth, 5 to 8 to s_radio, and 9 is the discarded first frame. The
+  // expected output of source frame k is kept at the same place.
+  localparam int PrimeFrame = EthFrames + RadioFrames;
+  localparam int SourceFrames = PrimeFrame + 1;
 
-  // Expected frames on m_radio (frame and trailer) and m_eth
-  logic [7:0] expect_radio[EthFrames][MaxBytes];
-  int         expect_radio_len[EthFrames];
-  logic [7:0] expect_eth[RadioFrames][MaxBytes];
-  int         expect_eth_len[RadioFrames];
+  logic [ 7:0] source_mem  [SourceFrames * MaxBytes];
+  int          source_len  [SourceFrames];
+  logic [79:0] source_stamp[SourceFrames];
+  logic [ 7:0] expect_mem  [SourceFrames * MaxBytes];
+  int          expect_len  [SourceFrames];
 
-  task automatic fill_frame(output logic [7:0] bytes[MaxBytes], input int len,
-                            input logic [47:0] da, input int seed);
+  function automatic int frame_length(input int frame);
+    case (frame)
+      0: return 60;
+      1: return 64;
+      2: return 77;
+      3: return 200;
+      4: return 513;
+      5: return 60;
+      6: return 65;
+      7: return 128;
+      8: return 333;
+      default: return 64;
+    endcase
+  endfunction
+
+  // Bytes come from a small LCG seeded by the frame number
+  task automatic fill_frame(input int frame, input int len, input logic [47:0] da);
     int unsigned state;
-    state = 32'h1234_5678 ^ seed;
+    state = 32'h1234_5678 ^ frame;
     for (int i = 0; i < len; i++) begin
       state = state * 1103515245 + 12345;
-      bytes[i] = state[23:16];
+      source_mem[frame*MaxBytes+i] = state[23:16];
     end
-    for (int i = 0; i < 6; i++) bytes[i] = da[47-8*i-:8];
+    for (int i = 0; i < 6; i++) source_mem[frame*MaxBytes+i] = da[47-8*i-:8];
     // EtherType 0x0800, so no tag and no gPTP
-    bytes[12] = 8'h08;
-    bytes[13] = 8'h00;
+    source_mem[frame*MaxBytes+12] = 8'h08;
+    source_mem[frame*MaxBytes+13] = 8'h00;
+    source_len[frame] = len;
   endtask
 
-  task automatic append_trailer(inout logic [7:0] bytes[MaxBytes], input int len,
-                                input logic [79:0] stamp, input logic [15:0] seq,
-                                input logic [11:0] stream, input logic [3:0] version);
-    logic [7:0]  trailer[TrailerBytes];
+  task automatic make_trailer(input logic [79:0] stamp, input logic [15:0] seq,
+                              input logic [11:0] stream, output logic [127:0] trailer);
     logic [15:0] crc;
-    for (int i = 0; i < 10; i++) trailer[i] = stamp[79-8*i-:8];
-    trailer[10] = seq[15:8];
-    trailer[11] = seq[7:0];
-    trailer[12] = stream[11:4];
-    trailer[13] = {stream[3:0], version};
+    trailer = {stamp, seq, stream, 4'h1, 16'h0};
     crc = 16'hFFFF;
-    for (int i = 0; i < 14; i++) crc = crc16(crc, trailer[i]);
-    trailer[14] = crc[15:8];
-    trailer[15] = crc[7:0];
-    for (int i = 0; i < TrailerBytes; i++) bytes[len+i] = trailer[i];
+    for (int i = 0; i < 14; i++) crc = crc16(crc, trailer[127-8*i-:8]);
+    trailer[15:0] = crc;
   endtask
 
   initial begin
-    int eth_lengths[EthFrames];
-    int radio_lengths[RadioFrames];
-    int e2r_seq;
-    eth_lengths   = '{60, 64, 77, 200, 513};
-    radio_lengths = '{60, 65, 128, 333};
+    logic [127:0] trailer;
+    int           e2r_seq;
 
     // Ethernet ingress: frames 0, 2 and 4 belong to stream 3, the others to none
     e2r_seq = 0;
     for (int f = 0; f < EthFrames; f++) begin
+      logic        in_stream;
       logic [47:0] da;
-      logic [11:0] stream;
-      logic [15:0] seq;
-      da = (f % 2 == 0) ? StreamDa : {8'h02, 8'hAA, 8'(f), 24'h00_0001};
-      eth_len[f] = eth_lengths[f];
-      eth_stamp[f] = {64'h0000_0012_3456_0000 + 64'(1000 * f), 16'h4000 + 16'(f)};
-      fill_frame(eth_bytes[f], eth_len[f], da, f);
-      stream = (f % 2 == 0) ? 12'(E2rStream) : 12'hFFF;
-      seq = (f % 2 == 0) ? 16'(e2r_seq) : 16'h0;
-      if (f % 2 == 0) e2r_seq++;
-      for (int i = 0; i < eth_len[f]; i++) expect_radio[f][i] = eth_bytes[f][i];
-      append_trailer(expect_radio[f], eth_len[f], eth_stamp[f], seq, stream, 4'h1);
-      expect_radio_len[f] = eth_len[f] + TrailerBytes;
+      in_stream = (f % 2 == 0);
+      da = in_stream ? StreamDa : {8'h02, 8'hAA, 8'(f), 24'h00_0001};
+      fill_frame(f, frame_length(f), da);
+      source_stamp[f] = {64'h0000_0012_3456_0000 + 64'(1000 * f), 16'h4000 + 16'(f)};
+      make_trailer(source_stamp[f], in_stream ? 16'(e2r_seq) : 16'h0,
+                   in_stream ? 12'(E2rStream) : 12'hFFF, trailer);
+      if (in_stream) e2r_seq++;
+      for (int i = 0; i < source_len[f]; i++) expect_mem[f*MaxBytes+i] = source_mem[f*MaxBytes+i];
+      for (int i = 0; i < TrailerBytes; i++) begin
+        expect_mem[f*MaxBytes+source_len[f]+i] = trailer[127-8*i-:8];
+      end
+      expect_len[f] = source_len[f] + TrailerBytes;
     end
 
     // Radio ingress: an unheld stream with sequence numbers from 0
-    for (int f = 0; f < RadioFrames; f++) begin
-      fill_frame(radio_bytes[f], radio_lengths[f], {8'h02, 8'hBB, 8'(f), 24'h00_0002}, 100 + f);
-      for (int i = 0; i < radio_lengths[f]; i++) expect_eth[f][i] = radio_bytes[f][i];
-      expect_eth_len[f] = radio_lengths[f];
-      append_trailer(radio_bytes[f], radio_lengths[f],
-                     {64'h0000_0012_0000_0000 + 64'(2000 * f), 16'h0}, 16'(f), 12'(R2eStream),
-                     4'h1);
-      radio_len[f] = radio_lengths[f] + TrailerBytes;
+    for (int f = EthFrames; f < PrimeFrame; f++) begin
+      fill_frame(f, frame_length(f), {8'h02, 8'hBB, 8'(f), 24'h00_0002});
+      for (int i = 0; i < source_len[f]; i++) expect_mem[f*MaxBytes+i] = source_mem[f*MaxBytes+i];
+      expect_len[f] = source_len[f];
+      source_stamp[f] = {64'h0000_0012_0000_0000 + 64'(2000 * f), 16'h0};
+      make_trailer(source_stamp[f], 16'(f - EthFrames), 12'(R2eStream), trailer);
+      for (int i = 0; i < TrailerBytes; i++) begin
+        source_mem[f*MaxBytes+source_len[f]+i] = trailer[127-8*i-:8];
+      end
+      source_len[f] = source_len[f] + TrailerBytes;
     end
+
+    fill_frame(PrimeFrame, 64, 48'h02CC_0000_0001);
+    source_stamp[PrimeFrame] = '0;
   end
 
   // Control outputs known
   // From the third cycle of reset on, every handshake, APB and interrupt
-  // output must be 0 or 1, and data must be known wherever it is valid.
+  // output must be 0 or 1, and data must be known wherever it is valid. The
+  // reduction XOR is X if any bit is, and Icarus gets $isunknown of a
+  // concatenation wrong.
   logic x_check_on;
 
   initial x_check_on = 1'b0;
 
   always @(negedge clk) begin
     if (x_check_on) begin
-      if ($isunknown({s_eth_tready, s_radio_tready, m_radio_tvalid, m_eth_tvalid, pready, irq})) begin
-        fail($sformatf("control output unknown: s_eth_tready %b s_radio_tready %b m_radio_tvalid %b m_eth_tvalid %b pready %b irq %b",
-                       s_eth_tready, s_radio_tready, m_radio_tvalid, m_eth_tvalid, pready, irq));
+      if ((^{s_eth_tready, s_radio_tready, m_radio_tvalid, m_radio_tlast, m_eth_tvalid, m_eth_tlast,
+             m_eth_tuser, pready, pslverr, irq}) === 1'bx) begin
+        fail($sformatf({"control output unknown: s_eth_tready %b s_radio_tready %b m_radio_tvalid %b ",
+                        "m_radio_tlast %b m_eth_tvalid %b m_eth_tlast %b m_eth_tuser %b pready %b ",
+                        "pslverr %b irq %b"}, s_eth_tready, s_radio_tready, m_radio_tvalid,
+                       m_radio_tlast, m_eth_tvalid, m_eth_tlast, m_eth_tuser, pready, pslverr, irq));
       end
-      if (m_radio_tvalid === 1'b1 && $isunknown({m_radio_tlast, m_radio_tkeep, m_radio_tdata})) begin
+      if (m_radio_tvalid === 1'b1 && (^{m_radio_tlast, m_radio_tkeep, m_radio_tdata}) === 1'bx) begin
         fail("m_radio beat unknown while tvalid is high");
       end
-      if (m_eth_tvalid === 1'b1 && $isunknown({m_eth_tlast, m_eth_tuser, m_eth_tkeep, m_eth_tdata})) begin
+      if (m_eth_tvalid === 1'b1 && (^{m_eth_tlast, m_eth_tuser, m_eth_tkeep, m_eth_tdata}) === 1'bx) begin
         fail("m_eth beat unknown while tvalid is high");
       end
-      if (pready === 1'b1 && $isunknown({pslverr, prdata})) begin
+      if (pready === 1'b1 && (^{pslverr, prdata}) === 1'bx) begin
         fail("APB response unknown while pready is high");
       end
     end
@@ -315,15 +331,15 @@ module abt_gate_tb;
       fail($sformatf("m_radio: unexpected frame of %0d bytes", radio_got_len));
       return;
     end
-    if (radio_got_len != expect_radio_len[radio_frames_seen]) begin
+    if (radio_got_len != expect_len[radio_frames_seen]) begin
       fail($sformatf("m_radio frame %0d: %0d bytes, expected %0d", radio_frames_seen, radio_got_len,
-                     expect_radio_len[radio_frames_seen]));
+                     expect_len[radio_frames_seen]));
     end else begin
       for (int i = 0; i < radio_got_len; i++) begin
-        if (radio_got[i] !== expect_radio[radio_frames_seen][i]) begin
+        if (radio_got[i] !== expect_mem[radio_frames_seen*MaxBytes+i]) begin
           if (mismatches == 0) begin
             fail($sformatf("m_radio frame %0d byte %0d: %h, expected %h", radio_frames_seen, i,
-                           radio_got[i], expect_radio[radio_frames_seen][i]));
+                           radio_got[i], expect_mem[radio_frames_seen*MaxBytes+i]));
           end
           mismatches++;
         end
@@ -378,15 +394,15 @@ module abt_gate_tb;
       return;
     end
     if (m_eth_tuser !== 1'b0) fail($sformatf("m_eth frame %0d aborted", eth_frames_seen));
-    if (eth_got_len != expect_eth_len[eth_frames_seen]) begin
+    if (eth_got_len != expect_len[EthFrames+eth_frames_seen]) begin
       fail($sformatf("m_eth frame %0d: %0d bytes, expected %0d", eth_frames_seen, eth_got_len,
-                     expect_eth_len[eth_frames_seen]));
+                     expect_len[EthFrames+eth_frames_seen]));
     end else begin
       for (int i = 0; i < eth_got_len; i++) begin
-        if (eth_got[i] !== expect_eth[eth_frames_seen][i]) begin
+        if (eth_got[i] !== expect_mem[(EthFrames+eth_frames_seen)*MaxBytes+i]) begin
           if (mismatches == 0) begin
             fail($sformatf("m_eth frame %0d byte %0d: %h, expected %h", eth_frames_seen, i,
-                           eth_got[i], expect_eth[eth_frames_seen][i]));
+                           eth_got[i], expect_mem[(EthFrames+eth_frames_seen)*MaxBytes+i]));
           end
           mismatches++;
         end
@@ -418,7 +434,7 @@ module abt_gate_tb;
   endtask
 
   task automatic apb_write(input logic [11:0] addr, input logic [31:0] data,
-                           input logic expect_error = 1'b0);
+                           input logic expect_error);
     logic [31:0] unused;
     logic        error;
     apb_access(1'b1, addr, data, unused, error);
@@ -437,17 +453,20 @@ module abt_gate_tb;
 
   task automatic table_write(input logic [11:0] base, input int index, input logic [47:0] da,
                              input logic hold);
-    apb_write(base + 12'h04, da[31:0]);
-    apb_write(base + 12'h08, {16'h0, da[47:32]});
+    apb_write(base + 12'h04, da[31:0], 1'b0);
+    apb_write(base + 12'h08, {16'h0, da[47:32]}, 1'b0);
     // valid, hold, class 0, untagged
-    apb_write(base + 12'h0C, {1'b1, 6'h0, hold, 24'h0});
-    apb_write(base + 12'h00, {1'b1, 23'h0, 8'(index)});
+    apb_write(base + 12'h0C, {1'b1, 6'h0, hold, 24'h0}, 1'b0);
+    apb_write(base + 12'h00, {1'b1, 23'h0, 8'(index)}, 1'b0);
   endtask
 
   // Stream sources
-  task automatic send_frame(input logic radio, input logic [7:0] bytes[MaxBytes], input int len,
-                            input logic [79:0] stamp);
-    int beats;
+  task automatic send_frame(input logic radio, input int frame);
+    int          beats;
+    int          len;
+    logic [79:0] stamp;
+    len   = source_len[frame];
+    stamp = source_stamp[frame];
     beats = (len + 7) / 8;
     for (int beat = 0; beat < beats; beat++) begin
       logic [63:0] data;
@@ -456,7 +475,7 @@ module abt_gate_tb;
       keep = '0;
       for (int lane = 0; lane < 8; lane++) begin
         if (8 * beat + lane < len) begin
-          data[8*lane+:8] = bytes[8*beat+lane];
+          data[8*lane+:8] = source_mem[frame*MaxBytes+8*beat+lane];
           keep[lane] = 1'b1;
         end
       end
@@ -487,8 +506,6 @@ module abt_gate_tb;
   endtask
 
   // Sequence
-  logic [7:0] prime_bytes[MaxBytes];
-
   initial begin
     logic [31:0] value;
 
@@ -529,17 +546,16 @@ module abt_gate_tb;
     apb_write(RegE2rTable, {1'b1, 23'h0, 8'(NumStreams)}, 1'b1);
 
     // The first frame on each ingress port is discarded
-    fill_frame(prime_bytes, 64, 48'h02CC_0000_0001, 999);
     fork
-      send_frame(1'b0, prime_bytes, 64, 80'h0);
-      send_frame(1'b1, prime_bytes, 64, 80'h0);
+      send_frame(1'b0, PrimeFrame);
+      send_frame(1'b1, PrimeFrame);
     join
     repeat (200) @(posedge clk);
 
     // Traffic both ways
     fork
-      for (int f = 0; f < EthFrames; f++) send_frame(1'b0, eth_bytes[f], eth_len[f], eth_stamp[f]);
-      for (int f = 0; f < RadioFrames; f++) send_frame(1'b1, radio_bytes[f], radio_len[f], 80'h0);
+      for (int f = 0; f < EthFrames; f++) send_frame(1'b0, f);
+      for (int f = EthFrames; f < PrimeFrame; f++) send_frame(1'b1, f);
     join
 
     // Drain

@@ -18,12 +18,12 @@ When it is done, the script prints the cell and macro counts, the worst slack, t
 | Item | Value |
 |---|---|
 | Clock `clk` | 2,778 ps |
-| Input delay on every input except `clk` | 556 ps |
-| Output delay on every output | 556 ps |
+| Input delay on every input except `clk` | 556 ps maximum, 56 ps minimum |
+| Output delay on every output | 556 ps maximum, -56 ps minimum |
 | Libraries | ASAP7 RVT SS and the fakeram models (corner WC) |
 | Endpoints | register D pins, macro inputs, outputs |
 
-Before placement the resets are not buffered yet, so the recovery checks on the SETN and RESETN pins are left for after placement. At the top, `rst_n` is a false path because it only reaches the asynchronous pins of the reset synchronizer. In a unit run, `rst_n` comes from that synchronizer and is timed.
+Synthesis timing uses the maximum delays. The minimum delays matter for hold after clock tree synthesis, where the negative output delay stands for the hold time of the neighbour's flop. Before placement the resets are not buffered yet, so the recovery checks on the SETN and RESETN pins are left for after placement. At the top, `rst_n` is a false path because it only reaches the asynchronous pins of the reset synchronizer. In a unit run, `rst_n` comes from that synchronizer and is timed.
 
 ## Memories
 
@@ -61,3 +61,49 @@ Worst path into each unit of the full design, from the same run:
 | u_stamp | 6,791 | +1,667.2 | trailer preparation to the sequence counter flops |
 
 `bash syn/run_synth.sh <unit>` gives the same report for one unit alone.
+
+## Layout
+
+`make pnr` lays the design out with the stock OpenROAD flow in `$FLOW_HOME`, from the same `config.mk` and `constraints.sdc` as synthesis. The full block has 372,732 cells, and on this machine the flow needs about 18 GB for 60,000 cells and an hour on 8 cores for 30,000, so the block cannot be laid out whole. abt_top therefore has three size parameters, with the full sizes as defaults, and `LAYOUT_SIZES=1` sets them for every layout and gate-level build.
+
+| Parameter | Full size | Layout build |
+|---|---|---|
+| `NumCells` (buffer cells per direction) | 2,048 | 512 |
+| `NumSlots` (wheel slots) | 2,048 | 2,048 |
+| `NumStreams` (stream table entries) | 256 | 16 |
+
+The wheel keeps its 2,048 slots because the slot table is one 2048x39 macro at either size, and fewer slots would also force smaller hold range reset values. 512 cells keep every cell-indexed RAM above 4,096 bits, so they stay macros instead of turning into flops.
+
+Even so, abt_top at these sizes synthesizes to 223,939 cells and 34 macros (measured by `make gates`, which synthesizes it). Most of the logic does not scale with the three sizes: the 256-bit row FIFOs and descriptor FIFOs of both bufm instances, egate's gate control list and the wide datapath registers. So `make pnr` lays the block out unit by unit, each unit at the layout sizes from the same config and SDC. `bash syn/run_pnr.sh abt_stamp` lays out one unit in `build/pnr-stamp/`, and `make pnr` runs every unit in `PNR_UNITS`. The script copies `rtl/` and `syn/` into the build folder first, because the flow reads the config again at every step. The core is filled to 12% only, because the 2048x39 macro is 167 um tall.
+
+When the flow is done, the script reads its final report, the router's DRC report and log, and the figures that `pnr_report.tcl` takes from the final database with the extracted parasitics. It stops if any of these or any section in them is missing. A unit passes when every signal net is routed, the router leaves no DRC violation, and neither setup nor hold slack is negative at the WC or the BC corner.
+
+### What the layout build changes for software
+
+Pointer widths and register layouts are those of the package, so software sees the same map. A few values differ.
+
+| Item | Full size | Layout build |
+|---|---|---|
+| E2R_FREE_CELLS and R2E_FREE_CELLS once initialized | 2,048 | 512 |
+| Largest sum of reservations in one direction | 1,901 cells | 365 cells |
+| Scheduled-class reservation after reset, Ethernet to radio and radio to Ethernet | 1,404 and 1,570 cells | 182 cells each |
+| Stream table index that a table CTRL write accepts | 0 to 255 | 0 to 15, a larger one is refused with `pslverr` |
+| Trailer stream index that can have a valid entry | 0 to 255 | 0 to 15, others are dropped as unknown stream |
+
+The reset reservation becomes half of the reservable cells because 1,404 cells do not fit, and a reservation of all 365 would leave best effort no shared cells at all.
+
+### What the layout build leaves untested
+
+The layout build does not contain the 16 data macros per direction and their bank select, the 256-entry CAM (at 16 entries its second stage chooses among a single group), seq's state RAM as a macro (at 16 streams it is in flops, which makes seq larger than at full size), and stamp's 4,096 bits of sequence counters in flops. Because the layout runs unit by unit, nothing checks the wiring between units or the timing of paths that cross them. Each unit port gets the SDC's 556 ps input and output budget instead.
+
+### Results
+
+LAYOUT_RESULTS
+
+## Gate-level simulation
+
+`make gates` synthesizes abt_top at the layout sizes into `build/gate/` and runs `dv/gate/abt_gate_tb.sv` on the netlist in Icarus, with the ASAP7 RVT cell models, `empty.v` and our own fakeram models from `rtl/ram_models/`. `NETLIST=<file>` skips the synthesis and uses a netlist made the same way. No flop is initialized, so the run starts from X.
+
+The testbench resets the block and checks from the third reset cycle on that every handshake, `tlast`, `m_eth_tuser`, `pready`, `pslverr` and `irq` output is 0 or 1, and that data are known wherever they are valid. It then sets up one stream in each stream table over APB, checks that a table index of 16 is refused, and sends one discarded frame into each ingress port. Five Ethernet frames of 60 to 513 bytes follow, three of them in the stream, and each must leave on `m_radio` with its trailer. The testbench computes the trailer and its CRC-16/CCITT-FALSE itself, with the sequence number counted per stream and 0xFFF for frames of no stream. At the same time four radio frames of an unheld stream, with valid trailers and sequence numbers 0 to 3, must leave on `m_eth` without their trailer. Both egress ports see random backpressure. At the end every drop counter must read 0, except the two start-up discard counters, which must read 1.
+
+GATE_RESULTS
