@@ -133,7 +133,10 @@ module abt_gate_tb;
   // Only the first errors are printed, an unknown output repeats every cycle
   task automatic fail(input string what);
     errors++;
-    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, what);
+    if (errors <= 20) begin
+      $display("ERROR cycle %0d: %s", cycle, what);
+      $fflush();
+    end
   endtask
 
   // CRC-16/CCITT-FALSE, bit by bit
@@ -538,6 +541,8 @@ module abt_gate_tb;
     checks++;
     if (value[0] !== 1'b1) fail($sformatf("STATUS %h, INIT_DONE not set", value));
     $display("initialized after %0d cycles", cycle);
+    // A gate-level run is slow, and vvp buffers its output into a file
+    $fflush();
 
     // Stream tables
     table_write(RegE2rTable, E2rStream, StreamDa, 1'b0);
