@@ -98,7 +98,14 @@ The layout build does not contain the 16 data macros per direction and their ban
 
 ### Results
 
-LAYOUT_RESULTS
+No unit has been signed off yet. Two units were started with `bash syn/run_pnr.sh <unit>` and `NUM_CORES=4` on a machine shared with many simulations, and neither reached the end of detailed routing in the time available. abt_stamp was stopped at the start of detailed routing to give the machine to abt_tbase, and abt_tbase was still in detailed routing (second iteration, after 2,285 violations were left by the first) when these figures were taken. The table gives the flow's own figures after global routing, where the parasitics are estimated from the global routes and the slack is the worst of the WC and BC corners. They are no sign-off result.
+
+| Unit | Cells after synthesis | Macros | Instances after global route | Standard cell area | Die area | Setup WNS | Hold WNS | Setup and hold TNS | Time to global route |
+|---|---|---|---|---|---|---|---|---|---|
+| `abt_tbase` | 15,000 | 0 | 23,195 | 2,638 um² | 18,302 um² | +1,294.2 ps | +10.9 ps | 0 | 56 min |
+| `abt_stamp` | 16,388 | 1 (2048x39) | 24,704 | 2,760 um² | 48,126 um² | +1,289.4 ps | +27.7 ps | 0 | 1 h 34 min |
+
+Routed nets, router DRC count and the per-corner figures come from `pnr_report.tcl` at the end of a run, so none exist for these units yet. The other units were synthesized at the layout sizes with `bash syn/run_synth.sh <unit> LAYOUT_SIZES=1` but not laid out: `abt_hold` has 28,322 cells and 5 macros, `abt_seq` 31,730 cells and no macro, and at full size `abt_bufm` has 41,322 cells and `abt_egate` 58,478, which is past what one layout run can take here. `abt_parse` and `abt_csr` were not measured on their own.
 
 ## Gate-level simulation
 
@@ -106,4 +113,4 @@ LAYOUT_RESULTS
 
 The testbench resets the block and checks from the third reset cycle on that every handshake, `tlast`, `m_eth_tuser`, `pready`, `pslverr` and `irq` output is 0 or 1, and that data are known wherever they are valid. It then sets up one stream in each stream table over APB, checks that a table index of 16 is refused, and sends one discarded frame into each ingress port. Five Ethernet frames of 60 to 513 bytes follow, three of them in the stream, and each must leave on `m_radio` with its trailer. The testbench computes the trailer and its CRC-16/CCITT-FALSE itself, with the sequence number counted per stream and 0xFFF for frames of no stream. At the same time four radio frames of an unheld stream, with valid trailers and sequence numbers 0 to 3, must leave on `m_eth` without their trailer. Both egress ports see random backpressure. At the end every drop counter must read 0, except the two start-up discard counters, which must read 1.
 
-GATE_RESULTS
+The testbench passes on the RTL at the same sizes (compiled with Verilator and `RTL` defined, 43 checks in 2,890 cycles). An Icarus run on the netlist simulates about one cycle per second on a loaded machine, so a run takes close to an hour. The first run on the netlist had not finished when these notes were written, and no gate-level result is claimed here.
