@@ -113,4 +113,4 @@ Routed nets, router DRC count and the per-corner figures come from `pnr_report.t
 
 The testbench resets the block and checks from the third reset cycle on that every handshake, `tlast`, `m_eth_tuser`, `pready`, `pslverr` and `irq` output is 0 or 1, and that data are known wherever they are valid. It then sets up one stream in each stream table over APB, checks that a table index of 16 is refused, and sends one discarded frame into each ingress port. Five Ethernet frames of 60 to 513 bytes follow, three of them in the stream, and each must leave on `m_radio` with its trailer. The testbench computes the trailer and its CRC-16/CCITT-FALSE itself, with the sequence number counted per stream and 0xFFF for frames of no stream. At the same time four radio frames of an unheld stream, with valid trailers and sequence numbers 0 to 3, must leave on `m_eth` without their trailer. Both egress ports see random backpressure. At the end every drop counter must read 0, except the two start-up discard counters, which must read 1.
 
-The testbench passes on the RTL at the same sizes (compiled with Verilator and `RTL` defined, 43 checks in 2,890 cycles). An Icarus run on the netlist simulates about one cycle per second on a loaded machine, so a run takes close to an hour. The first run on the netlist had not finished when these notes were written, and no gate-level result is claimed here.
+The testbench passes on the RTL at the same sizes (compiled with Verilator and `RTL` defined, 43 checks in 2,890 cycles). An Icarus run on the netlist simulates under one cycle per second on a loaded machine, so a run takes close to an hour. The run on the netlist had not finished when these notes were written, and no gate-level result is claimed here.
