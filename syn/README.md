@@ -98,14 +98,14 @@ The layout build does not contain the 16 data macros per direction and their ban
 
 ### Results
 
-No unit has been signed off yet. Two units were started with `bash syn/run_pnr.sh <unit>` and `NUM_CORES=4` on a machine shared with many simulations, and neither reached the end of detailed routing in the time available. abt_stamp was stopped at the start of detailed routing to give the machine to abt_tbase, and abt_tbase was still in detailed routing (second iteration, after 2,285 violations were left by the first) when these figures were taken. The table gives the flow's own figures after global routing, where the parasitics are estimated from the global routes and the slack is the worst of the WC and BC corners. They are no sign-off result.
+No unit has been signed off yet. Two units were started with `bash syn/run_pnr.sh <unit>` and `NUM_CORES=4` on a machine shared with many simulations, and neither reached the end of detailed routing in the time available. abt_stamp was stopped at the start of detailed routing to give the machine to abt_tbase, and abt_tbase was still in detailed routing (second iteration, after 2,285 violations were left by the first) when these figures were taken. The table gives figures after global routing. We took them with `pnr_report.tcl` on the global-route database (`5_1_grt.odb`), with parasitics estimated from the global routes instead of extracted ones, so they are no sign-off result. Slack is in picoseconds, and the total negative slack was 0 in every column.
 
-| Unit | Cells after synthesis | Macros | Instances after global route | Standard cell area | Die area | Setup WNS | Hold WNS | Setup and hold TNS | Time to global route |
-|---|---|---|---|---|---|---|---|---|---|
-| `abt_tbase` | 15,000 | 0 | 23,195 | 2,638 um² | 18,302 um² | +1,294.2 ps | +10.9 ps | 0 | 56 min |
-| `abt_stamp` | 16,388 | 1 (2048x39) | 24,704 | 2,760 um² | 48,126 um² | +1,289.4 ps | +27.7 ps | 0 | 1 h 34 min |
+| Unit | Cells after synthesis | Macros | Standard cells after global route | Standard cell area | Die area | Setup WC | Setup BC | Hold WC | Hold BC | Time to global route |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `abt_tbase` | 15,000 | 0 | 18,566 | 2,468 um² | 18,301 um² | +1,294.2 | +1,778.5 | +42.9 | +10.9 | 56 min |
+| `abt_stamp` | 16,388 | 1 (2048x39) | 19,510 | 2,598 um² | 48,126 um² | +1,289.4 | +1,485.0 | +52.3 | +27.7 | 1 h 34 min |
 
-Routed nets, router DRC count and the per-corner figures come from `pnr_report.tcl` at the end of a run, so none exist for these units yet. The other units were synthesized at the layout sizes with `bash syn/run_synth.sh <unit> LAYOUT_SIZES=1` but not laid out: `abt_hold` has 28,322 cells and 5 macros, `abt_seq` 31,730 cells and no macro, and at full size `abt_bufm` has 41,322 cells and `abt_egate` 58,478, which is past what one layout run can take here. `abt_parse` and `abt_csr` were not measured on their own.
+Routed nets and the router DRC count exist only at the end of detailed routing, so there are none for these units yet. The other units were synthesized at the layout sizes with `bash syn/run_synth.sh <unit> LAYOUT_SIZES=1` but not laid out: `abt_hold` has 28,322 cells and 5 macros, `abt_seq` 31,730 cells and no macro, and at full size `abt_bufm` has 41,322 cells and `abt_egate` 58,478, which is past what one layout run can take here. `abt_parse` and `abt_csr` were not measured on their own.
 
 ## Gate-level simulation
 
