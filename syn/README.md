@@ -98,7 +98,7 @@ The layout build does not contain the 16 data macros per direction and their ban
 
 ### Results
 
-No unit has been signed off yet. Two units were started with `bash syn/run_pnr.sh <unit>` and `NUM_CORES=4` on a machine shared with many simulations, and neither reached the end of detailed routing in the time available. abt_stamp was stopped at the start of detailed routing to give the machine to abt_tbase, and abt_tbase was still in detailed routing (second iteration, after 2,285 violations were left by the first) when these figures were taken. The table gives figures after global routing. We took them with `pnr_report.tcl` on the global-route database (`5_1_grt.odb`), with parasitics estimated from the global routes instead of extracted ones, so they are no sign-off result. Slack is in picoseconds, and the total negative slack was 0 in every column.
+No unit has been signed off yet. Two units were started with `bash syn/run_pnr.sh <unit>` and `NUM_CORES=4` on a machine shared with many simulations, and neither reached the end of detailed routing in the time available. abt_stamp was stopped at the start of detailed routing to give the machine to abt_tbase, and abt_tbase was still in detailed routing (fourth iteration, after 143 violations were left by the third) when these figures were taken. The table gives figures after global routing. We took them with `pnr_report.tcl` on the global-route database (`5_1_grt.odb`), with parasitics estimated from the global routes instead of extracted ones, so they are no sign-off result. Slack is in picoseconds, and the total negative slack was 0 in every column.
 
 | Unit | Cells after synthesis | Macros | Standard cells after global route | Standard cell area | Die area | Setup WC | Setup BC | Hold WC | Hold BC | Time to global route |
 |---|---|---|---|---|---|---|---|---|---|---|
