@@ -130,6 +130,8 @@ they set one.
 | Hold reach witnesses | sweep start at step 10, queue append at 23, first release at 28; full turn at 37, end of a sweep at 38, queued frame admitted at 39 | | `make formal`, `make formal-long` |
 | Sequence window model (modulus 8, window 2) | no error, 2,110,216 states | | `make model` |
 | Hold pipeline model (4 slots, 2-entry sorter, 2 frames, one forward and one backward step, sweep queue, restart slot and epoch) | no error, 893,386 states, 51 s | | `make model` |
+| Layout, unit by unit at the layout sizes (NumCells 512, NumSlots 2048, NumStreams 16), after global routing with estimated parasitics | abt_tbase: 18,566 cells, setup +1,294.2 / +1,778.5 ps and hold +42.9 / +10.9 ps at WC / BC; abt_stamp: 19,510 cells and 1 macro, setup +1,289.4 / +1,485.0 ps, hold +52.3 / +27.7 ps. Detailed routing not finished, other six units not run | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr` |
+| abt_top at the layout sizes, synthesized | 223,939 cells, 34 macros (before the gate-list change) | | `make gates` |
 | Mutants of the table | 24 killed, 6 proved equivalent with eqy, 0 waived, of 30 rows | 30 killed, at most 2 waived | `make mutants` |
 
 
@@ -153,3 +155,7 @@ These stand as of this version. Each is a line and a reason.
 - The top-level reference model compares sequence timeout times modulo 2^32 slices. The stale bits that remove this limit in the RTL are tested in the seq unit testbench only (seq_age).
 - The coverage figures were measured before the last egate, seq and hold changes were merged. A coverage build can take a different random path from a plain build of the same test, so a test must pass on both.
 - The Ethernet stream CAM is about 120,000 cells.
+- `make pnr` has signed off no unit. abt_tbase and abt_stamp reached global routing with positive setup and hold slack at WC and BC, and their detailed routing did not finish in the time available. parse, csr, seq, hold, bufm and egate were not laid out. This is the second attempt at layout (the first was the plan to lay out abt_top whole at reduced sizes, which synthesized to 223,939 cells).
+- abt_top at the layout sizes is still 223,939 cells, because bufm's 256-bit row and descriptor FIFOs, egate's gate list and the wide datapath registers do not shrink with the three size parameters. bufm (41,322 cells) and egate (128,050) are each past one layout run here.
+- `make gates` has no completed gate-level run. Its testbench passes on the RTL at the same sizes, and the Icarus run on the netlist, at under one cycle per second, did not finish.
+- At the layout sizes Verilator reports one unused signal (`abt_bufm_read`, pointer bits above 9). `make lint` checks the full-size build only.

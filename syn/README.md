@@ -105,7 +105,7 @@ No unit has been signed off yet. Two units were started with `bash syn/run_pnr.s
 | `abt_tbase` | 15,000 | 0 | 18,566 | 2,468 um² | 18,301 um² | +1,294.2 | +1,778.5 | +42.9 | +10.9 | 56 min |
 | `abt_stamp` | 16,388 | 1 (2048x39) | 19,510 | 2,598 um² | 48,126 um² | +1,289.4 | +1,485.0 | +52.3 | +27.7 | 1 h 34 min |
 
-Routed nets and the router DRC count exist only at the end of detailed routing, so there are none for these units yet. The other units were synthesized at the layout sizes with `bash syn/run_synth.sh <unit> LAYOUT_SIZES=1` but not laid out: `abt_hold` has 28,322 cells and 5 macros, `abt_seq` 31,730 cells and no macro, and at full size `abt_bufm` has 41,322 cells and `abt_egate` 58,478, which is past what one layout run can take here. `abt_parse` and `abt_csr` were not measured on their own.
+Routed nets and the router DRC count exist only at the end of detailed routing, so there are none for these units yet. The other units were synthesized at the layout sizes with `bash syn/run_synth.sh <unit> LAYOUT_SIZES=1` but not laid out: `abt_hold` has 28,322 cells and 5 macros, `abt_seq` 31,730 cells and no macro, and at full size `abt_bufm` has 41,322 cells and `abt_egate` 128,050 since its gate list moved into flops (58,478 before), which is past what one layout run can take here. `abt_parse` and `abt_csr` were not measured on their own.
 
 ## Gate-level simulation
 
