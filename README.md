@@ -120,8 +120,8 @@ they set one.
 | Sync correctionField against the model, decoded by tshark | 212 Syncs across the hop and 216 on one block, all exact | exact | `make test` (hop_gptp, gptp) |
 | Buffer rate, 65-byte frames in and out at once | 1.000 beat a cycle each way | one beat a cycle | `make test` (bufm_rate) |
 | Parse rate, back-to-back minimum frames | one frame every 8.00 cycles (Ethernet), 10.00 (radio) | 8 and 10 | `make test` (parse_eth_rate, parse_radio_rate) |
-| Line and branch coverage of `rtl/` (102 tests, before the last egate, seq and hold changes) | 99.7% of lines, 98.6% of branches; every unit at least 98.9% of lines and 94.6% of branches | 90% each | `make coverage` |
-| Test-plan cover points (same run) | 62 of 63 hit (`r2e_drop_DropNoBuffer` was not; hop_sched_reserve now reaches it) | all | `make coverage` |
+| Line and branch coverage of `rtl/` (114 tests, 16 exclusions with reasons) | 99.7% of lines (3,240 of 3,251), 98.8% of branches (1,374 of 1,391); every unit at least 98.9% of lines and 96.4% of branches | 90% each | `make coverage` |
+| Test-plan cover points and checker cover properties (same run) | 66 of 66 and 5 of 5 hit | all | `make coverage` |
 | Full-size synthesis, ASAP7, slow corner, 2.778 ns, before placement (before the gate-list and sequence-timeout changes) | 372,732 cells, 62 macros, worst slack +744.3 ps, TNS 0 | 360 MHz | `make synth` |
 | abt_egate alone after the gate-list change (one commit before the last fixes) | 128,050 cells (was 58,478), 4 macros (was 10), worst slack +622.8 ps, TNS 0 | 360 MHz | `bash syn/run_synth.sh abt_egate` |
 | abt_seq alone with the stale bits | 27,221 cells (was 24,003), 4 macros, worst slack +1,461 ps | 360 MHz | `bash syn/run_synth.sh abt_seq` |
@@ -153,7 +153,7 @@ These stand as of this version. Each is a line and a reason.
 - The gate list in flops more than doubled abt_egate (128,050 cells). The full-size `make synth` figures above predate it and have not been measured again.
 - The class-7 reservation of 1,570 cells has no spare at the full hold range: hop_sched_reserve peaks at exactly 1,570 by the model. A sending end that also bunches scheduled frames behind a jumbo could need about 1,612 cells. That case has not been tested.
 - The top-level reference model compares sequence timeout times modulo 2^32 slices. The stale bits that remove this limit in the RTL are tested in the seq unit testbench only (seq_age).
-- The coverage figures were measured before the last egate, seq and hold changes were merged. A coverage build can take a different random path from a plain build of the same test, so a test must pass on both.
+- A coverage build can take a different random path from a plain build of the same test, so a test must pass on both. `make test` runs the coverage builds and the mutants run the plain ones.
 - The Ethernet stream CAM is about 120,000 cells.
 - `make pnr` has signed off no unit. abt_tbase and abt_stamp reached global routing with positive setup and hold slack at WC and BC, and their detailed routing did not finish in the time available. parse, csr, seq, hold, bufm and egate were not laid out. Two approaches were tried: abt_top whole at the layout sizes, which synthesized to 223,939 cells and was too large to start, and then unit by unit.
 - abt_top at the layout sizes is still 223,939 cells, because bufm's 256-bit row and descriptor FIFOs, egate's gate list and the wide datapath registers do not shrink with the three size parameters. bufm (41,322 cells) and egate (128,050) are each past one layout run here.
