@@ -10,10 +10,10 @@ streams until their ingress time plus a bridge delay, then releases them
 through an IEEE 802.1Qbv gated egress with one-step gPTP correction. The
 same block sits at both ends of the hop.
 
-This version is 0.9. It is not released as 1.0 because the layout does not
-pass sign-off for every unit yet, and because the known issues below
-include a hang of hold after eight giant forward steps in a row (see the
-list).
+This version is not released as 1.0. The layout has not passed sign-off
+for any unit, the gate-level run has not finished, and the known issues
+below include a possible hang of hold after eight giant forward steps
+while one frame waits in admission.
 
 ```
              +-------------------- eth-to-radio path ---------------------+
