@@ -83,9 +83,13 @@ make lint elab test coverage formal mutants
 CI runs these six targets in this order. `make test` runs the tests on
 coverage builds, and `make coverage` reads their data instead of running
 them again. `JOBS=N` limits the simulations run at once (default: the CPU
-count). The last CI run of the previous version, with four targets, took
-13 minutes on 8 cores. The full six-target run of this version has not yet
-been timed on a quiet machine.
+count). The last clean run of `.ci/run`, in a fresh clone with an empty
+HOME on 8 cores shared with a full-size synthesis, took 44 minutes: about 24 for
+test (114 tests), a few seconds for coverage, 4 for formal and 13 for the
+30 mutant rows. That is over the half hour aimed at. In that run two
+mutant rows (m14, m27) failed as 'line gone', because a three-line edit
+above them had moved their lines. Their line numbers were corrected and
+both rows were run again and killed.
 
 | Target | What it does |
 |---|---|
@@ -122,7 +126,7 @@ they set one.
 | Parse rate, back-to-back minimum frames | one frame every 8.00 cycles (Ethernet), 10.00 (radio) | 8 and 10 | `make test` (parse_eth_rate, parse_radio_rate) |
 | Line and branch coverage of `rtl/` (114 tests, 16 exclusions with reasons) | 99.7% of lines (3,240 of 3,251), 98.8% of branches (1,374 of 1,391); every unit at least 98.9% of lines and 96.4% of branches | 90% each | `make coverage` |
 | Test-plan cover points and checker cover properties (same run) | 66 of 66 and 5 of 5 hit | all | `make coverage` |
-| Full-size synthesis, ASAP7, slow corner, 2.778 ns, before placement (before the gate-list and sequence-timeout changes) | 372,732 cells, 62 macros, worst slack +744.3 ps, TNS 0 | 360 MHz | `make synth` |
+| Full-size synthesis, ASAP7, slow corner, 2.778 ns, before placement | 447,797 cells, 56 macros, worst slack +981.0 ps, TNS 0 (372,732 cells and 62 macros before the gate list moved into flops) | 360 MHz | `make synth` |
 | abt_egate alone after the gate-list change (one commit before the last fixes) | 128,050 cells (was 58,478), 4 macros (was 10), worst slack +622.8 ps, TNS 0 | 360 MHz | `bash syn/run_synth.sh abt_egate` |
 | abt_seq alone with the stale bits | 27,221 cells (was 24,003), 4 macros, worst slack +1,461 ps | 360 MHz | `bash syn/run_synth.sh abt_seq` |
 | Cell conservation and no cell owned twice, bufm at 16 cells | proved to depth 24 (bounded); depth 30 in the long task | | `make formal`, `make formal-long` |
@@ -132,7 +136,7 @@ they set one.
 | Hold pipeline model (4 slots, 2-entry sorter, 2 frames, one forward and one backward step, sweep queue, restart slot and epoch) | no error, 893,386 states, 51 s | | `make model` |
 | Layout, unit by unit at the layout sizes (NumCells 512, NumSlots 2048, NumStreams 16), after global routing with estimated parasitics | abt_tbase: 18,566 cells, setup +1,294.2 / +1,778.5 ps and hold +42.9 / +10.9 ps at WC / BC; abt_stamp: 19,510 cells and 1 macro, setup +1,289.4 / +1,485.0 ps, hold +52.3 / +27.7 ps. Detailed routing not finished, other six units not run | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr` |
 | abt_top at the layout sizes, synthesized | 223,939 cells, 34 macros (before the gate-list change) | | `make gates` |
-| Mutants of the table | 24 killed, 6 proved equivalent with eqy, 0 waived, of 30 rows | 30 killed, at most 2 waived | `make mutants` |
+| Mutants of the table | 24 killed, 6 proved equivalent with eqy, 0 waived, of 30 rows (m14 and m27 after their line numbers were corrected) | 30 killed, at most 2 waived | `make mutants` |
 
 
 ## Known issues
@@ -150,7 +154,7 @@ These stand as of this version. Each is a line and a reason.
 - A queue head whose longest window opens at a list switch misses that first window, because selection sees the new gates about 36 ns after the switch and the drop slack is 32 ns. It leaves in the next cycle's window.
 - egate's guard band assumes that the MAC takes beats at 10 Gb/s pace. With a bursty MAC a frame can end a few ns after its gate closes.
 - egate requests the next frame only once the current one has under 12 beats left, so 60-byte frames have about 15% margin over line rate at egress, and held frames spaced closer than a 10 Gb/s MAC would deliver them start up to 10 cycles late.
-- The gate list in flops more than doubled abt_egate (128,050 cells). The full-size `make synth` figures above predate it and have not been measured again.
+- The gate list in flops more than doubled abt_egate (128,050 cells alone) and brought the full design from 372,732 to 447,797 cells.
 - The class-7 reservation of 1,570 cells has no spare at the full hold range: hop_sched_reserve peaks at exactly 1,570 by the model. A sending end that also bunches scheduled frames behind a jumbo could need about 1,612 cells. That case has not been tested.
 - The top-level reference model compares sequence timeout times modulo 2^32 slices. The stale bits that remove this limit in the RTL are tested in the seq unit testbench only (seq_age).
 - A coverage build can take a different random path from a plain build of the same test, so a test must pass on both. `make test` runs the coverage builds and the mutants run the plain ones.

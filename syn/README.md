@@ -38,27 +38,29 @@ A path through a high-fanout net often shows a chain of BUFx2 cells, each drivin
 ## Results
 
 Measured with `make synth` at the slow corner, before placement. Slack is in
-picoseconds. The run took 16 minutes on a machine shared with simulations.
+picoseconds. The run took 48 minutes on a machine shared with simulations.
 
 | Design | Cells | Macros | Worst slack | TNS | Failing endpoints |
 |---|---|---|---|---|---|
-| `abt_top` | 372,732 | 62 | +744.3 | 0 | 0 |
+| `abt_top` | 447,797 | 56 | +981.0 | 0 | 0 |
 
 Worst path into each unit of the full design, from the same run:
 
 | Unit | Endpoints | Worst slack | Worst path |
 |---|---|---|---|
-| u_csr | 2,723 | +744.3 | `penable` to a counter of `u_counters` |
-| u_e2r_bufm | 9,249 | +961.2 | read row register to the data RAM address |
-| (outputs) | 266 | +980.8 | egress ready FIFO pointer to `m_eth_tdata` |
-| u_egate | 10,640 | +1,084.7 | seq's egate FIFO pointer to the queue entry register |
-| u_tbase | 2,266 | +1,088.6 | slew rate to the slew accumulator |
-| u_hold | 5,840 | +1,107.9 | next RAM read data to a sorter entry |
-| u_r2e_bufm | 10,492 | +1,107.9 | end FIFO count to the admission action |
-| u_seq | 3,580 | +1,175.1 | state RAM read data to the elapsed-time register |
-| u_e2r_parse | 17,879 | +1,234.8 | CAM lookup key to a group result |
-| u_r2e_parse | 2,260 | +1,664.1 | header register to the frame-end stage |
-| u_stamp | 6,791 | +1,667.2 | trailer preparation to the sequence counter flops |
+| (outputs) | 266 | +981.0 | egress ready FIFO pointer to `m_eth_tdata` |
+| u_csr | 2,723 | +981.8 | `penable` to a drop counter of `u_counters` |
+| u_e2r_bufm | 9,249 | +1,038.7 | read row register to the data RAM address |
+| u_egate | 18,703 | +1,125.6 | csr's cycle time to the run table's slot register |
+| u_seq | 3,903 | +1,130.8 | state RAM read data to the scrub's age compare |
+| u_hold | 5,850 | +1,135.9 | next RAM read data to a sorter entry |
+| u_tbase | 2,266 | +1,116.3 | slew adjustment to the increment |
+| u_r2e_bufm | 10,492 | +1,208.0 | free list valid to the admission action |
+| u_e2r_parse | 17,879 | +1,229.8 | CAM lookup key to a group result |
+| u_r2e_parse | 2,260 | +1,715.3 | header register to the frame-end stage |
+| u_stamp | 6,791 | +1,700.2 | trailer preparation to the sequence counter flops |
+
+The previous figures, before egate's gate list moved into flops and seq gained its stale bits, were 372,732 cells, 62 macros and +744.3 ps.
 
 `bash syn/run_synth.sh <unit>` gives the same report for one unit alone.
 
