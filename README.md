@@ -159,6 +159,7 @@ These stand as of this version. Each is a line and a reason.
 - The top-level reference model compares sequence timeout times modulo 2^32 slices. The stale bits that remove this limit in the RTL are tested in the seq unit testbench only (seq_age).
 - A coverage build can take a different random path from a plain build of the same test, so a test must pass on both. `make test` runs the coverage builds and the mutants run the plain ones.
 - The Ethernet stream CAM is about 120,000 cells.
+- The last clean CI run took 44 minutes on 8 cores, over the half hour aimed at. The top-level hop tests and the mutant rows take most of it.
 - `make pnr` has signed off no unit. abt_tbase and abt_stamp reached global routing with positive setup and hold slack at WC and BC, and their detailed routing did not finish in the time available. parse, csr, seq, hold, bufm and egate were not laid out. Two approaches were tried: abt_top whole at the layout sizes, which synthesized to 223,939 cells and was too large to start, and then unit by unit.
 - abt_top at the layout sizes is still 223,939 cells, because bufm's 256-bit row and descriptor FIFOs, egate's gate list and the wide datapath registers do not shrink with the three size parameters. bufm (41,322 cells) and egate (128,050) are each past one layout run here.
 - `make gates` has no completed gate-level run. Its testbench passes on the RTL at the same sizes, and the Icarus run on the netlist, at under one cycle per second, did not finish.
