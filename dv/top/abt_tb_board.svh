@@ -365,6 +365,7 @@ class abt_r2e_board;
     closing_expected = 1;
     late_releases = 0;
     late_release_maybe = 0;
+    stream_refused = 0;
     prev_len = -1;
   endfunction
 

@@ -191,6 +191,8 @@ class abt_seq_model;
 
   function void reset();
     foreach (streams[i]) streams[i] = new();
+    gaps = 0;
+    resyncs = 0;
   endfunction
 
   function void rebase(abt_seq_state s, bit [15:0] seq);
