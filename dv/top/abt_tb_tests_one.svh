@@ -171,6 +171,8 @@
     refused(RegQbvListLength, 0);
     refused(RegQbvListLength, 65);
     refused(RegQbvCycleTime, 0);
+    // LATE_TOLERANCE goes to 0 first, because the random one may not fit beside MAX_HOLD at 400,000
+    env.apb.write(RegLateTolerance, 0);
     env.apb.write(RegMaxHold, 400_000);
     env.apb.write(RegLateTolerance, 10_000);
     refused(RegMaxHold, 523_776 - 10_000 + 1);
