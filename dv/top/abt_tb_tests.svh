@@ -321,6 +321,8 @@ class abt_tests;
       "gates_jumbo_switch": test_gates_jumbo_switch();
       "gates_step": test_gates_step();
       "hop_gates": test_hop_gates();
+      "hop_reset": test_hop_reset();
+      "reconfig_traffic": test_reconfig_traffic();
       default: abt_log::error("plusarg +test", "a known test name", name == "" ? "none" : name);
     endcase
     finish();
@@ -333,5 +335,8 @@ class abt_tests;
   extern task test_hold_floor_record();
   extern task send_held(int count, longint low_ns, longint high_ns);
   extern task backward_step(abt_block_env env);
+  extern task test_hop_reset();
+  extern task test_reconfig_traffic();
+  extern task timed_table_write(abt_block_env env, int index, abt_stream_entry_t entry, int delay);
   `include "abt_tb_tests_gates.svh"
 endclass
