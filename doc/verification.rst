@@ -269,6 +269,20 @@ Tests
        (60 to 9,212 bytes) through the modem, a list at B and a switch to
        another list in mid-run.
      - the three gate cover points (each must be hit)
+   * - hop_reset
+     - Two resets of A in mid-traffic, each with a frame open on
+       ``m_radio``, both directions running. The cut frame joined to the
+       closing frame must be dropped at B, and B must resync to A's
+       sequence numbers, which start again at 0. A's time is then loaded
+       from B's.
+     - frames cut and joined, resyncs at B
+   * - reconfig_traffic
+     - Both stream tables rewritten at random while both paths run.
+       Ethernet entries change key, class and valid, so that lower entries
+       take over keys, and half of these writes strobe 0 to 4 cycles after
+       a first beat, around the lookup's compare cycle. Radio entries
+       change hold and valid and keep their class.
+     - table writes
 
 The CI list is ``dv/top/tests.list``. ``dv/top/long/tests.list`` holds the
 longer runs of the line-rate tests and of hop_sched_reserve.
