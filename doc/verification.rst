@@ -131,7 +131,8 @@ Tests
      - Every drop counter, SEQ_GAP, SEQ_RESYNC (by a run of out-of-window
        frames and by SEQ_TIMEOUT), LATE_RELEASE and the sent counters
        driven by real frames and equal to the model, then cleared by a
-       write and by COUNTER_CLEAR.
+       write and by COUNTER_CLEAR. The drop and resync interrupt causes
+       raise ``irq`` through their enable bits only.
      - drops per reason
    * - reset_alone
      - Idle ports and pready low in reset, initialization time, the
@@ -283,6 +284,17 @@ Tests
        a first beat, around the lookup's compare cycle. Radio entries
        change hold and valid and keep their class.
      - table writes
+   * - parse_config
+     - E2R_MAX_LEN and R2E_MAX_LEN drawn from 60 to 2,000 with frames one
+       byte under, at and over each, random PCP maps and default classes
+       on both paths, and an untagged Ethernet entry that must take
+       untagged frames of its DA and no tagged ones.
+     - the two MAX_LEN values
+   * - egress_priority
+     - Rounds of 40 frames of random class behind a stopped MAC. Once it
+       runs, frames must leave ``m_eth`` highest class first, from the
+       third frame of a round on.
+     - frames checked for order
 
 The CI list is ``dv/top/tests.list``. ``dv/top/long/tests.list`` holds the
 longer runs of the line-rate tests and of hop_sched_reserve.

@@ -323,6 +323,8 @@ class abt_tests;
       "hop_gates": test_hop_gates();
       "hop_reset": test_hop_reset();
       "reconfig_traffic": test_reconfig_traffic();
+      "parse_config": test_parse_config();
+      "egress_priority": test_egress_priority();
       default: abt_log::error("plusarg +test", "a known test name", name == "" ? "none" : name);
     endcase
     finish();
@@ -337,6 +339,8 @@ class abt_tests;
   extern task backward_step(abt_block_env env);
   extern task test_hop_reset();
   extern task test_reconfig_traffic();
+  extern task test_parse_config();
+  extern task test_egress_priority();
   extern task timed_table_write(abt_block_env env, int index, abt_stream_entry_t entry, int delay);
   `include "abt_tb_tests_gates.svh"
 endclass

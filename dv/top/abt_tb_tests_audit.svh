@@ -143,3 +143,132 @@ task abt_tests::timed_table_write(abt_block_env env, int index, abt_stream_entry
   env.apb.write(RegE2rTable + TableCtrl, TableWrite | 32'(index));
   env.cfg.record_write(0, index, entry, ctl.cb.cycle);
 endtask
+
+// MAX_LEN, PCP maps and default classes away from their reset values on both paths, with
+// frames one byte either side of each MAX_LEN, and an untagged Ethernet stream entry, which
+// matches untagged frames of its DA whatever their VID and no tagged frame
+task abt_tests::test_parse_config();
+  abt_block_env env;
+  abt_stream_entry_t untagged;
+  abt_frame_spec spec;
+  int e2r_max;
+  int r2e_max;
+  env = envs[0];
+  env.eth_sink.stall_per_million = 50_000;
+  bring_up();
+  e2r_max = rng.range(60, 2_000);
+  r2e_max = rng.range(60, 2_000);
+  env.write(RegE2rMaxLen, e2r_max);
+  env.write(RegR2eMaxLen, r2e_max);
+  env.write(RegE2rPcpMap, 32'(rng.next()) & 32'h7777_7777);
+  env.write(RegR2ePcpMap, 32'(rng.next()) & 32'h7777_7777);
+  env.write(RegE2rDefaultClass, rng.below(8));
+  env.write(RegR2eDefaultClass, rng.below(8));
+  add_streams(2, 0, 0, 5);
+  spec = traffic.best_effort_spec(60);
+  untagged = '0;
+  untagged.valid = 1;
+  untagged.tclass = 3'(rng.below(8));
+  untagged.vid = 12'(rng.below(4096));
+  untagged.da = spec.da;
+  env.table_write(0, 2, untagged);
+  abt_log::figure("max_len", $sformatf("E2R %0d, R2E %0d", e2r_max, r2e_max));
+  prime_ports();
+
+  for (int i = 0; i < frames; i++) begin
+    int len;
+    int pick;
+    abt_frame_spec frame_spec;
+    pace_radio();
+    while (env.eth_source.queue.num() > 1) cycles(8);
+    pick = rng.below(4);
+    len = pick == 3 ? traffic.random_len(60, 2_100) : e2r_max - 1 + pick;
+    if (len < 60) len = 60;
+    case (rng.below(4))
+      0: frame_spec = traffic.stream_spec(rng.below(2), len);
+      1, 2: begin
+        frame_spec = traffic.best_effort_spec(len);
+        frame_spec.da = untagged.da;
+        frame_spec.pcp = 3'(rng.below(8));
+      end
+      default: begin
+        frame_spec = traffic.best_effort_spec(len);
+        frame_spec.pcp = 3'(rng.below(8));
+      end
+    endcase
+    send_eth(traffic.make(frame_spec));
+
+    pick = rng.below(4);
+    len = pick == 3 ? traffic.random_len(60, 2_100) : r2e_max - 1 + pick;
+    if (len < 60) len = 60;
+    if (rng.below(4) == 0) send_radio(radio_for_stream(rng.below(2), len, 0));
+    else begin
+      frame_spec = traffic.best_effort_spec(len);
+      frame_spec.pcp = 3'(rng.below(8));
+      send_radio(traffic.radio_frame(traffic.make(frame_spec), now_local(), 0, StreamNone));
+    end
+  end
+  drain(300_000);
+  abt_log::check(env.e2r.counts.exact[DropOversize] > 0 && env.r2e.counts.exact[DropOversize] > 0,
+                 "oversize drops at the configured MAX_LEN", "on both paths",
+                 $sformatf("%0d E2R, %0d R2E", env.e2r.counts.exact[DropOversize], env.r2e.counts.exact[DropOversize]));
+  final_checks();
+endtask
+
+// Strict priority toward Ethernet: frames of every class wait behind a stopped MAC, and once
+// it runs they must leave highest class first. The first two may have been chosen before the
+// rest arrived, so the order is checked from the third frame on.
+task abt_tests::test_egress_priority();
+  abt_block_env env;
+  mailbox #(abt_frame) sent;
+  int rounds;
+  int checked;
+  env = envs[0];
+  sent = env.eth_out_monitor.subscribe();
+  bring_up();
+  prime_ports();
+  rounds = frames / 40 + 1;
+  checked = 0;
+  for (int round = 0; round < rounds; round++) begin
+    bit [2:0] class_of[int unsigned];
+    int order;
+    int last_class;
+    abt_frame f;
+    env.eth_sink.enabled = 0;
+    for (int i = 0; i < 40; i++) begin
+      abt_frame_spec spec;
+      abt_frame inner;
+      // short frames, so that the 40 fit the shared pool beside the class-7 reservation
+      spec = traffic.best_effort_spec(traffic.random_len(60, 250));
+      spec.vlan = 1;
+      spec.pcp = 3'(rng.below(8));
+      inner = traffic.make(spec);
+      class_of[inner.uid] = env.cfg.r2e_pcp_class[spec.pcp];
+      send_radio(traffic.radio_frame(inner, now_local(), 0, StreamNone));
+    end
+    wait_sources();
+    cycles(3_000);
+    while (sent.try_get(f)) ;
+    env.eth_sink.enabled = 1;
+    order = 0;
+    last_class = 7;
+    for (int waited = 0; order < 40 && waited < 100_000; waited++) begin
+      int unsigned uid;
+      if (!sent.try_get(f)) begin
+        cycles(1);
+        continue;
+      end
+      if (f.abort || !abt_get_tag(f.data, f.len(), uid) || !class_of.exists(uid)) continue;
+      order++;
+      if (order <= 2) continue;
+      checked++;
+      abt_log::check(int'(class_of[uid]) <= last_class, $sformatf("class of frame %0d after the MAC restarted", order),
+                     $sformatf("at most %0d", last_class), $sformatf("%0d (uid %0d)", class_of[uid], uid));
+      last_class = class_of[uid];
+    end
+    abt_log::check(order == 40, $sformatf("frames on m_eth in round %0d", round), "40", $sformatf("%0d", order));
+  end
+  abt_log::figure("frames_in_priority_order", $sformatf("%0d", checked));
+  drain(100_000);
+  final_checks();
+endtask

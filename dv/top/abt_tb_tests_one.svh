@@ -447,6 +447,7 @@
   // Every counter driven by real traffic, compared with the model; then cleared
   task test_counters();
     abt_block_env env;
+    int causes[3] = '{IrqE2rDrop, IrqR2eDrop, IrqResync};
     abt_frame f;
     abt_frame stale;
     abt_frame_spec spec;
@@ -569,6 +570,22 @@
     env.apb.read(RegIrqStatus, value);
     abt_log::check(value[1:0] == 2'b11 && value[6], "IRQ_STATUS after drops and a resync", "bits 0, 1 and 6 set",
                    $sformatf("0x%02x", value));
+
+    // the drop and resync causes reach irq only through their enable bits
+    foreach (causes[i]) begin
+      env.apb.write(RegIrqEnable, 32'(1) << causes[i]);
+      cycles(2);
+      abt_log::check(env.ctl.irq === 1'b1, $sformatf("irq with only IRQ_STATUS bit %0d enabled", causes[i]), "1",
+                     $sformatf("%b", env.ctl.irq));
+    end
+    env.apb.write(RegIrqEnable, 32'h43);
+    env.apb.write(RegIrqStatus, 32'h43);
+    cycles(2);
+    env.apb.read(RegIrqStatus, value);
+    abt_log::check(value[1:0] == 2'b00 && !value[6], "IRQ_STATUS after clearing the drop and resync bits",
+                   "bits 0, 1 and 6 clear", $sformatf("0x%02x", value));
+    abt_log::check(env.ctl.irq === 1'b0, "irq with the other causes still set but masked", "0", $sformatf("%b", env.ctl.irq));
+    env.apb.write(RegIrqEnable, 0);
   endtask
 
   // Reset alone: idle ports in reset, initialization time, closing sequences
