@@ -295,6 +295,13 @@ Tests
        runs, frames must leave ``m_eth`` highest class first, from the
        third frame of a round on.
      - frames checked for order
+   * - seq_config
+     - SEQ_FORWARD_LIMIT from 65 to 4,000 and SEQ_RESYNC_RUN from 1 to 12,
+       with jumps of exactly the limit and one more, duplicates, frames
+       behind the window, and runs of out-of-window frames one short of
+       the resync run or reaching it. Drops, gaps and resyncs equal to
+       the model.
+     - the two settings, gaps and resyncs
 
 The CI list is ``dv/top/tests.list``. ``dv/top/long/tests.list`` holds the
 longer runs of the line-rate tests and of hop_sched_reserve.

@@ -325,6 +325,7 @@ class abt_tests;
       "reconfig_traffic": test_reconfig_traffic();
       "parse_config": test_parse_config();
       "egress_priority": test_egress_priority();
+      "seq_config": test_seq_config();
       default: abt_log::error("plusarg +test", "a known test name", name == "" ? "none" : name);
     endcase
     finish();
@@ -341,6 +342,7 @@ class abt_tests;
   extern task test_reconfig_traffic();
   extern task test_parse_config();
   extern task test_egress_priority();
+  extern task test_seq_config();
   extern task timed_table_write(abt_block_env env, int index, abt_stream_entry_t entry, int delay);
   `include "abt_tb_tests_gates.svh"
 endclass

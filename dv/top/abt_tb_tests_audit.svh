@@ -272,3 +272,56 @@ task abt_tests::test_egress_priority();
   drain(100_000);
   final_checks();
 endtask
+
+// SEQ_FORWARD_LIMIT and SEQ_RESYNC_RUN away from their reset values, with jumps of exactly
+// the limit and one more, duplicates, frames behind the window and runs of out-of-window
+// frames either side of the resync run
+task abt_tests::test_seq_config();
+  abt_block_env env;
+  int forward;
+  int run;
+  env = envs[0];
+  bring_up();
+  add_streams(4, 0, 0, 5);
+  forward = rng.range(65, 4_000);
+  run = rng.range(1, 12);
+  env.write(RegSeqForwardLimit, forward);
+  env.write(RegSeqResyncRun, run);
+  env.write(RegSeqTimeout, 0);
+  abt_log::figure("seq_config", $sformatf("forward limit %0d, resync run %0d", forward, run));
+  prime_ports();
+
+  for (int i = 0; i < frames; i++) begin
+    int stream;
+    int jump;
+    stream = rng.below(4);
+    if (radio_seq.exists(stream)) begin
+      case (rng.below(8))
+        0: jump = forward;
+        1: jump = forward + 1;
+        2: jump = 0;
+        3: jump = -int'(rng.range(1, 80));
+        4: jump = 65;
+        default: jump = 1;
+      endcase
+      radio_seq[stream] += 16'(jump - 1);
+    end
+    // a run of frames ahead of the window, one short of the resync run or reaching it
+    if (rng.below(10) == 0) begin
+      int count;
+      count = run - 1 + rng.below(2);
+      radio_seq[stream] += 16'(forward + 1 + rng.below(1_000));
+      for (int k = 0; k < count; k++) begin
+        pace_radio();
+        send_radio(radio_for_stream(stream, rng.range(60, 200), 0));
+        radio_seq[stream] += 16'(forward + 1);
+      end
+    end
+    pace_radio();
+    send_radio(radio_for_stream(stream, rng.range(60, 200), 0));
+  end
+  drain(200_000);
+  abt_log::figure("seq_gaps", $sformatf("%0d", env.r2e.seq.gaps));
+  abt_log::figure("seq_resyncs", $sformatf("%0d", env.r2e.seq.resyncs));
+  final_checks();
+endtask
