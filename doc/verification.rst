@@ -282,7 +282,7 @@ Tests
        Ethernet entries change key, class and valid, so that lower entries
        take over keys, and half of these writes strobe 0 to 4 cycles after
        a first beat, around the lookup's compare cycle. Radio entries
-       change hold and valid and keep their class.
+       change hold and valid, and held streams are class 7.
      - table writes
    * - parse_config
      - E2R_MAX_LEN and R2E_MAX_LEN drawn from 60 to 2,000 with frames one

@@ -69,20 +69,20 @@ endtask
 
 // Both stream tables rewritten while both paths carry traffic. Ethernet entries change class
 // and valid, keys move between entries and a lower entry takes over a key. Radio entries
-// change hold and valid. Half of the Ethernet writes are timed against the first beats of a
-// frame, so that their strobe meets the lookup on every edge around its compare cycle.
+// change hold and valid, and with it the class. Half of the Ethernet writes are timed against
+// the first beats of a frame, so that their strobe meets the lookup on every edge around its
+// compare cycle.
 task abt_tests::test_reconfig_traffic();
   abt_block_env env;
   bit done;
   int unsigned writes;
   env = envs[0];
   env.radio_sink.stall_per_million = 100_000;
-  env.eth_sink.stall_per_million = 50_000;
   bring_up();
   for (int i = 0; i < 16; i++) begin
     abt_frame_spec spec;
     spec = traffic.stream_spec(i, 60);
-    env.add_stream(i, spec.da, spec.vlan, spec.vid, 3'(i % 8), i % 2);
+    env.add_stream(i, spec.da, spec.vlan, spec.vid, i % 2 ? 3'd7 : 3'(i % 8), i % 2);
   end
   prime_ports();
   done = 0;
@@ -111,8 +111,9 @@ task abt_tests::test_reconfig_traffic();
       entry = '0;
       entry.valid = rng.below(8) != 0;
       entry.hold = radio && rng.below(2);
-      // a held stream keeps its class, because frames of two classes may leave out of order
-      entry.tclass = radio ? 3'(index % 8) : 3'(rng.below(8));
+      // Held frames are class 7 and others keep their class. Held frames of two classes may
+      // leave out of order, and a held frame of a low class waits behind every higher one.
+      entry.tclass = radio ? (entry.hold ? 3'd7 : 3'(index % 8)) : 3'(rng.below(8));
       if (!radio) begin
         entry.da = spec.da;
         entry.vlan = spec.vlan;
