@@ -756,10 +756,13 @@ class abt_r2e_board;
     counts.sent++;
   endfunction
 
+  // The attribute entry is read two edges after tlast, and a table write taken on the edge
+  // after tlast must be in the write history before the prediction looks it up
   task watch_input();
     abt_frame f;
     forever begin
       in_frames.get(f);
+      while (tmon.ctl.cb.cycle < f.last_cycle + 2) @(tmon.ctl.cb);
       predict(f);
     end
   endtask

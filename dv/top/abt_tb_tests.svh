@@ -343,6 +343,6 @@ class abt_tests;
   extern task test_parse_config();
   extern task test_egress_priority();
   extern task test_seq_config();
-  extern task timed_table_write(abt_block_env env, int index, abt_stream_entry_t entry, int delay);
+  extern task timed_table_write(abt_block_env env, int index, abt_stream_entry_t entry, int delay, output bit written);
   `include "abt_tb_tests_gates.svh"
 endclass

@@ -69,13 +69,14 @@ endtask
 
 // Both stream tables rewritten while both paths carry traffic. Ethernet entries change class
 // and valid, keys move between entries and a lower entry takes over a key. Radio entries
-// change hold and valid, and with it the class. Half of the Ethernet writes are timed against
-// the first beats of a frame, so that their strobe meets the lookup on every edge around its
-// compare cycle.
+// change hold and valid, and with it the class. Half of the Ethernet writes take the key of
+// the next frame and are timed against its first beat, so that their strobe meets its lookup
+// on every edge around the compare cycle.
 task abt_tests::test_reconfig_traffic();
   abt_block_env env;
   bit done;
   int unsigned writes;
+  int unsigned timed_writes;
   env = envs[0];
   env.radio_sink.stall_per_million = 100_000;
   bring_up();
@@ -87,6 +88,7 @@ task abt_tests::test_reconfig_traffic();
   prime_ports();
   done = 0;
   writes = 0;
+  timed_writes = 0;
 
   fork
     begin
@@ -119,30 +121,51 @@ task abt_tests::test_reconfig_traffic();
         entry.vlan = spec.vlan;
         entry.vid = spec.vid;
       end
-      if (!radio && rng.below(2)) timed_table_write(env, index, entry, rng.below(5));
-      else env.table_write(radio, index, entry);
+      if (!radio && rng.below(2)) begin
+        bit written;
+        timed_table_write(env, index, entry, rng.below(6), written);
+        timed_writes += written;
+      end else env.table_write(radio, index, entry);
       writes++;
       cycles(50 + rng.below(1_500));
     end
   join
 
   drain(500_000);
-  abt_log::figure("table_writes", $sformatf("%0d", writes));
+  abt_log::figure("table_writes", $sformatf("%0d, %0d of them timed against a lookup", writes, timed_writes));
   abt_log::check(writes >= frames / 8, "stream table writes during traffic", $sformatf("at least %0d", frames / 8),
                  $sformatf("%0d", writes));
   final_checks();
 endtask
 
-// An Ethernet table write whose strobe comes delay cycles after the next first beat at s_eth
-task abt_tests::timed_table_write(abt_block_env env, int index, abt_stream_entry_t entry, int delay);
+// An Ethernet table write with the key of the next frame at s_eth, issued from 4 cycles
+// before that frame's first beat (delay 0) to 1 cycle after it (delay 5)
+task abt_tests::timed_table_write(abt_block_env env, int index, abt_stream_entry_t entry, int delay, output bit written);
+  abt_frame next;
+  abt_frame waiting;
+  longint unsigned first_beat_ps;
+  written = 0;
+  for (int waited = 0; !env.eth_source.queue.try_peek(next); waited++) begin
+    if (waited == 20_000) return;
+    cycles(1);
+  end
+  entry.da = 0;
+  for (int i = 0; i < 6; i++) entry.da = {entry.da[39:0], next.data[i]};
+  entry.vlan = next.data[12] == 8'h81 && next.data[13] == 8'h00;
+  if (entry.vlan) entry.vid = {next.data[14][3:0], next.data[15]};
   env.apb.write(RegE2rTable + TableDaLo, entry.da[31:0]);
   env.apb.write(RegE2rTable + TableDaHi, {16'h0, entry.da[47:32]});
   env.apb.write(RegE2rTable + TableAttr, {entry.valid, 6'h0, entry.hold, 5'h0, entry.tclass, 3'h0, entry.vlan, entry.vid});
-  while (env.eth_in_monitor.in_frame) cycles(1);
-  while (!env.eth_in_monitor.in_frame) cycles(1);
-  cycles(delay);
+
+  // The MAC model presents the first beat 16 byte times after the wire is free, and the
+  // strobe of a write comes about 5 cycles after it is issued, so we issue it up to 4 cycles
+  // before the first beat to reach both sides of the compare cycle.
+  while (env.eth_source.queue.try_peek(waiting) && waiting == next) cycles(1);
+  first_beat_ps = ($time > env.eth_source.wire_free_ps ? $time : env.eth_source.wire_free_ps) + 16 * 800;
+  while ($time + longint'(4 - delay) * ClockPs < first_beat_ps) cycles(1);
   env.apb.write(RegE2rTable + TableCtrl, TableWrite | 32'(index));
   env.cfg.record_write(0, index, entry, ctl.cb.cycle);
+  written = 1;
 endtask
 
 // MAX_LEN, PCP maps and default classes away from their reset values on both paths, with
