@@ -280,8 +280,10 @@ Tests
    * - reconfig_traffic
      - Both stream tables rewritten at random while both paths run.
        Ethernet entries change key, class and valid, so that lower entries
-       take over keys, and half of these writes strobe 0 to 4 cycles after
-       a first beat, around the lookup's compare cycle. Radio entries
+       take over keys. Half of these writes take the key of the next frame
+       and are issued from 4 cycles before its first beat to 1 cycle
+       after, so that they meet its lookup on both sides of the compare
+       cycle (a model that sees writes one edge late fails). Radio entries
        change hold and valid, and held streams are class 7.
      - table writes
    * - parse_config
