@@ -304,6 +304,12 @@ Tests
        the resync run or reaching it. Drops, gaps and resyncs equal to
        the model.
      - the two settings, gaps and resyncs
+   * - qbv_ignored
+     - A change request with a cycle time of 2^30 ns or more, first with
+       no list in force and then with one, must leave QBV_STATUS as it
+       was. A legal request between them switches, and traffic then runs
+       through the list in force.
+     - frames checked against the windows
 
 The CI list is ``dv/top/tests.list``. ``dv/top/long/tests.list`` holds the
 longer runs of the line-rate tests and of hop_sched_reserve.

@@ -336,6 +336,8 @@ class abt_gate_model;
   endfunction
 
   function void change_request();
+    // egate ignores a request it cannot run and keeps any switch already pending
+    if (cycle_time == 0 || cycle_time >= 64'd1 << 30 || list_length == 0 || list_length > 64) return;
     pending = 1;
     pending_length = list_length;
     pending_cycle = cycle_time;

@@ -326,6 +326,7 @@ class abt_tests;
       "parse_config": test_parse_config();
       "egress_priority": test_egress_priority();
       "seq_config": test_seq_config();
+      "qbv_ignored": test_qbv_ignored();
       default: abt_log::error("plusarg +test", "a known test name", name == "" ? "none" : name);
     endcase
     finish();
@@ -343,6 +344,7 @@ class abt_tests;
   extern task test_parse_config();
   extern task test_egress_priority();
   extern task test_seq_config();
+  extern task test_qbv_ignored();
   extern task timed_table_write(abt_block_env env, int index, abt_stream_entry_t entry, int delay, output bit written);
   `include "abt_tb_tests_gates.svh"
 endclass

@@ -349,3 +349,42 @@ task abt_tests::test_seq_config();
   abt_log::figure("seq_resyncs", $sformatf("%0d", env.r2e.seq.resyncs));
   final_checks();
 endtask
+
+// A Qbv change request with a cycle time of 2^30 ns or more, which the register takes and
+// egate must ignore. The list in force stays in force, and a legal request after it switches.
+task abt_tests::test_qbv_ignored();
+  abt_block_env env;
+  bit [31:0] status;
+  env = envs[0];
+  bring_up();
+  prime_ports();
+  qbv_program('{8'h01, 8'hFE}, '{32'd5_000, 32'd5_000}, 32'h4000_0000 + rng.below(1 << 20), 0);
+  cycles(4_000);
+  env.apb.read(RegQbvStatus, status);
+  abt_log::check(status[2:0] == 3'b000, "QBV_STATUS after a request with a cycle time of 2^30 ns or more",
+                 "no switch and none pending", $sformatf("0x%x", status));
+
+  qbv_program('{8'h81, 8'hFE}, '{32'd5_000, 32'd5_000}, 10_000, 0);
+  wait_qbv_switch(40_000);
+  env.apb.read(RegQbvStatus, status);
+  qbv_program('{8'hFF}, '{32'd1_000}, 32'hFFFF_FFFF, 0);
+  cycles(4_000);
+  begin
+    bit [31:0] later;
+    env.apb.read(RegQbvStatus, later);
+    abt_log::check(later == status, "QBV_STATUS after an ignored request with a list in force",
+                   $sformatf("0x%x", status), $sformatf("0x%x", later));
+  end
+
+  for (int i = 0; i < frames; i++) begin
+    abt_frame_spec spec;
+    pace_radio();
+    spec = traffic.best_effort_spec(traffic.random_len(60, 1514));
+    spec.vlan = 1;
+    spec.pcp = 3'(rng.below(8));
+    send_radio(traffic.radio_frame(traffic.make(spec), now_local(), 0, StreamNone));
+    cycles(rng.below(400));
+  end
+  drain(200_000);
+  final_checks();
+endtask
