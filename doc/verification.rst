@@ -310,6 +310,11 @@ Tests
        was. A legal request between them switches, and traffic then runs
        through the list in force.
      - frames checked against the windows
+   * - slew_rate_zero
+     - A slew written with TBASE_SLEW_RATE at 0 must leave TBASE_BUSY low
+       and the increment unchanged over 10,000 cycles. A slew of +10 ns at
+       the largest rate must then add exactly 10 ns.
+     - none
 
 The CI list is ``dv/top/tests.list``. ``dv/top/long/tests.list`` holds the
 longer runs of the line-rate tests and of hop_sched_reserve.

@@ -327,6 +327,7 @@ class abt_tests;
       "egress_priority": test_egress_priority();
       "seq_config": test_seq_config();
       "qbv_ignored": test_qbv_ignored();
+      "slew_rate_zero": test_slew_rate_zero();
       default: abt_log::error("plusarg +test", "a known test name", name == "" ? "none" : name);
     endcase
     finish();
@@ -345,6 +346,7 @@ class abt_tests;
   extern task test_egress_priority();
   extern task test_seq_config();
   extern task test_qbv_ignored();
+  extern task test_slew_rate_zero();
   extern task timed_table_write(abt_block_env env, int index, abt_stream_entry_t entry, int delay, output bit written);
   `include "abt_tb_tests_gates.svh"
 endclass

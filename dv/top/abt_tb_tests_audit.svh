@@ -388,3 +388,47 @@ task abt_tests::test_qbv_ignored();
   drain(200_000);
   final_checks();
 endtask
+
+// A slew written while TBASE_SLEW_RATE is 0 starts nothing: the time base stays idle and
+// the time keeps the plain increment. A slew at the largest rate then adds exactly its offset.
+task abt_tests::test_slew_rate_zero();
+  abt_block_env env;
+  bit [31:0] status;
+  abt_tb_time_t start_time;
+  longint expected;
+  longint seen;
+  longint unsigned start_cycle_slew;
+  env = envs[0];
+  bring_up();
+  env.apb.write(RegTbaseSlewRate, 0);
+  env.slew({32'sd1_000, 16'h0});
+  cycles(2);
+  env.apb.read(RegStatus, status);
+  abt_log::check(status[1] == 0, "STATUS.TBASE_BUSY after a slew at rate 0", "0", "1");
+
+  // 10,000 increments of 8.32 bits, seen in 16 fraction bits
+  @(ctl.cb);
+  start_time = env.tmon.now;
+  cycles(10_000);
+  seen = abt_time_diff(env.tmon.now, start_time);
+  expected = longint'((64'd10_000 * IncrementTb) >> 16);
+  abt_log::check(seen >= expected - 1 && seen <= expected + 1, "time over 10,000 cycles after a slew at rate 0",
+                 $sformatf("%0d units of 2^-16 ns", expected), $sformatf("%0d", seen));
+
+  // at the largest rate the increment moves by 2^-8 ns a cycle, so 10 ns take 2,560 cycles
+  env.apb.write(RegTbaseSlewRate, 32'hFF_FFFF);
+  @(ctl.cb);
+  start_time = env.tmon.now;
+  start_cycle_slew = ctl.cb.cycle;
+  env.slew({32'sd10, 16'h0});
+  // BUSY falls 7 cycles before the last adjustment reaches the time
+  env.wait_tbase_idle();
+  cycles(20);
+  seen = abt_time_diff(env.tmon.now, start_time);
+  expected = longint'(((ctl.cb.cycle - start_cycle_slew) * IncrementTb) >> 16) + abt_time_diff(abt_ns(10), 0);
+  abt_log::check(seen >= expected - 2 && seen <= expected + 2, "time after a slew of +10 ns at the largest rate",
+                 $sformatf("%0d units of 2^-16 ns", expected), $sformatf("%0d", seen));
+  prime_ports();
+  drain(20_000);
+  final_checks();
+endtask
