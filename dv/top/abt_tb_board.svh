@@ -331,6 +331,22 @@ class abt_r2e_board;
   longint unsigned protect_sent;
   longint unsigned stream_refused;
 
+  // stricter checks of the time-step tests
+  bit step_checks;
+  longint step_burst_ns = 60_000;
+  longint step_release_cycles = 12_000;
+  longint sweep_cycles = 9_000;
+  abt_expect last_release_expect[int];
+  abt_expect last_class_release[int];
+  longint unsigned last_class_release_cycle[int];
+  longint unsigned out_first_cycle[$];
+  longint unsigned out_wire_ps[$];
+  longint unsigned step_alternatives;
+  longint unsigned overtaken_released;
+  longint max_overtaken_wait;
+  longint unsigned close_step_reorders;
+  longint unsigned class_order_checked;
+
   function new(string name, abt_cfg cfg, abt_time_monitor tmon, abt_stream_monitor in_monitor,
                abt_stream_monitor out_monitor, abt_stream_sink out_sink);
     this.name = name;
@@ -362,6 +378,12 @@ class abt_r2e_board;
     counts.clear();
     foreach (maybe_unseen[i]) maybe_unseen[i] = 0;
     gate_alternatives = 0;
+    step_alternatives = 0;
+    last_release_expect.delete();
+    last_class_release.delete();
+    last_class_release_cycle.delete();
+    out_first_cycle = {};
+    out_wire_ps = {};
     closing_expected = 1;
     late_releases = 0;
     late_release_maybe = 0;
@@ -391,6 +413,7 @@ class abt_r2e_board;
     abt_drop_e reason;
     abt_stream_entry_t attr;
     bit late;
+    longint stall_ns;
 
     abt_log::note($sformatf("%s in: %0d bytes, cycles %0d to %0d%s", name, f.len(), f.first_cycle, f.last_cycle,
                             f.error ? ", modem error" : ""));
@@ -470,11 +493,24 @@ class abt_r2e_board;
     if (e.hold) begin
       abt_fate_e fate;
       bit late_maybe;
-      fate = hold.admit(e, now, reason, late, late_maybe);
+      stall_ns = step_checks ? hold_stall_ns(e) : 0;
+      fate = hold.admit(e, now, stall_ns, reason, late, late_maybe);
       abt_log::note($sformatf("%s uid %0d stream %0d seq %0d: R %s S %s at %s, %s%s", name, e.uid, e.stream, e.seq,
                               abt_time_str(e.ingress + (abt_tb_time_t'(cfg.bridge_delay) << 16)),
                               abt_time_str(e.release_sched), abt_time_str(now), fate.name(),
                               fate == FateSend ? "" : {" ", reason.name()}));
+      // Behind a stalled hold the commit FIFO of bufm can fill, which drops the frame as no buffer
+      if (stall_ns > 0) begin
+        abt_cover::hit("r2e_arrival_in_hold_stall");
+        if (fate == FateSend) begin
+          fate = FateMaybe;
+          reason = DropNoBuffer;
+        end else if (reason != DropNoBuffer && !e.alt_drop_valid) begin
+          fate = FateMaybe;
+          e.alt_drop_valid = 1;
+          e.alt_drop = DropNoBuffer;
+        end
+      end
       if (fate == FateDrop) begin
         counts.exact[reason]++;
         abt_cover::hit({"r2e_drop_", reason.name()});
@@ -501,6 +537,29 @@ class abt_r2e_board;
     quota.take(e.tclass, e.cells);
   endfunction
 
+  // How long hold may keep seq_hold low for a frame arriving now. During the walk after a
+  // step that leaves the loader up to a turn behind, a frame a turn or more ahead of the
+  // loader waits for the walk (3 cycles a slot plus frames). After a step of a turn or more
+  // during a sweep or its queue, frames wait until that queue has been admitted.
+  function longint hold_stall_ns(abt_expect e);
+    longint unsigned stall_end;
+    stall_end = 0;
+    foreach (tmon.jump_cycle[i]) begin
+      longint size_ns;
+      if (tmon.jump_cycle[i] > e.commit_cycle) continue;
+      size_ns = abt_time_diff_ns(tmon.jump_to[i], tmon.jump_from[i]);
+      if (size_ns <= longint'(Slots * SlotNs + SlotNs) && size_ns + longint'(cfg.max_hold) >= longint'(Slots * SlotNs)) begin
+        longint unsigned walk_end;
+        walk_end = tmon.jump_cycle[i] + 3 * longint'(size_ns / SlotNs) + 3_000;
+        if (walk_end > stall_end) stall_end = walk_end;
+      end
+      if (size_ns >= longint'(Slots * SlotNs) && i > 0 && tmon.jump_cycle[i] - tmon.jump_cycle[i-1] <= 2 * sweep_cycles &&
+          tmon.jump_cycle[i] + 2 * sweep_cycles > stall_end)
+        stall_end = tmon.jump_cycle[i] + 2 * sweep_cycles;
+    end
+    return stall_end > e.commit_cycle ? longint'(stall_end - e.commit_cycle) * longint'(ClockPs) / 1000 : 0;
+  endfunction
+
   function void gate_may_drop(abt_expect e, bit certain);
     if (e.fate == FateSend) begin
       e.fate = FateMaybe;
@@ -518,6 +577,11 @@ class abt_r2e_board;
     if (e.gate_drop) counts.exact[DropGateWindow]++;
     else maybe_unseen[e.maybe_drop]++;
     if (e.gate_maybe) gate_alternatives++;
+    // judged on either side of a step, a frame can fall to either of two reasons
+    if (e.alt_drop_valid) begin
+      maybe_unseen[e.alt_drop]++;
+      step_alternatives++;
+    end
   endfunction
 
   // A list that software requested or enabled: queued frames too long for it may now be dropped
@@ -570,6 +634,19 @@ class abt_r2e_board;
     return null;
   endfunction
 
+  // Schedule time from origin to the frame's first beat. With step_checks the forward steps
+  // taken after origin are left out, so that a frame due just before a step and sent just
+  // after it is late by cycles, not by the step.
+  function longint sched_elapsed(abt_tb_time_t origin, abt_frame f);
+    longint units;
+    units = abt_time_diff(f.first_sched, origin);
+    if (step_checks)
+      foreach (tmon.jump_cycle[i])
+        if (tmon.jump_cycle[i] <= f.first_cycle && abt_time_diff(tmon.jump_from[i], origin) >= 0)
+          units -= abt_time_diff(tmon.jump_to[i], tmon.jump_from[i]) - longint'(tmon.increment);
+    return units;
+  endfunction
+
   function void check_release(abt_expect e, abt_frame f);
     longint late_units;
     longint late_cycles;
@@ -586,16 +663,21 @@ class abt_r2e_board;
     if (late_admitted) begin
       // already due on arrival: it leaves after the block's own latency, measured from arrival
       abt_cover::hit("release_due_on_arrival");
-      late_units = abt_time_diff(f.first_sched, e.arrival_sched);
-    end else late_units = abt_time_diff(f.first_sched, e.release_sched);
+      late_units = sched_elapsed(e.arrival_sched, f);
+    end else late_units = sched_elapsed(e.release_sched, f);
 
     // S passed over by a forward step: due from the step on, in time order. Frames due within
     // one step size after it queue behind that burst, so they are exempt from the bound too.
     foreach (tmon.jump_cycle[i]) begin
+      abt_tb_time_t exempt_to;
+      exempt_to = tmon.jump_to[i] + (tmon.jump_to[i] - tmon.jump_from[i]);
+      if (step_checks && abt_time_diff(exempt_to, tmon.jump_to[i] + abt_ns(step_burst_ns)) > 0)
+        exempt_to = tmon.jump_to[i] + abt_ns(step_burst_ns);
       if (tmon.jump_cycle[i] <= f.first_cycle && abt_time_diff(e.release_sched, tmon.jump_from[i]) > 0 &&
-          abt_time_diff(e.release_sched, tmon.jump_to[i] + (tmon.jump_to[i] - tmon.jump_from[i])) <= 0) begin
+          abt_time_diff(e.release_sched, exempt_to) <= 0) begin
         stepped_released++;
         abt_cover::hit("release_after_forward_step");
+        if (step_checks) check_overtaken(e, f, i);
         check_order_and_hold(e, f);
         return;
       end
@@ -651,6 +733,85 @@ class abt_r2e_board;
     check_order_and_hold(e, f);
   endfunction
 
+  // A frame whose S a forward step passed over leaves at once: within step_release_cycles of
+  // the last of a run of steps that close together, plus the wire time of the frames that
+  // left m_eth since the step. One whose S lies after the step keeps its time.
+  function void check_overtaken(abt_expect e, abt_frame f, int step);
+    int last;
+    longint unsigned backlog_ps;
+    longint backlog_cycles;
+    longint unsigned deadline;
+    longint wait_cycles;
+    if (abt_time_diff(e.release_sched, tmon.jump_to[step]) > 0) begin
+      if (abt_time_diff(f.first_sched, e.release_sched) < 0)
+        abt_log::error($sformatf("%s uid %0d stream %0d release after a step", name, e.uid, e.stream),
+                       $sformatf("not before %s", abt_time_str(e.release_sched)),
+                       $sformatf("first beat at schedule time %s", abt_time_str(f.first_sched)));
+      return;
+    end
+    if (e.steps_seen > step) return;
+    last = step;
+    while (last + 1 < tmon.jump_cycle.size() && tmon.jump_cycle[last+1] <= f.first_cycle &&
+           tmon.jump_cycle[last+1] - tmon.jump_cycle[last] <= step_release_cycles)
+      last++;
+    backlog_ps = 0;
+    foreach (out_first_cycle[i])
+      if (out_first_cycle[i] >= tmon.jump_cycle[step] && out_first_cycle[i] < f.first_cycle) backlog_ps += out_wire_ps[i];
+    backlog_cycles = longint'(backlog_ps / ClockPs);
+    // A step during a sweep or its queue starts another sweep after them
+    deadline = tmon.jump_cycle[last] + step_release_cycles;
+    if (last > step && tmon.jump_cycle[step] + 2 * sweep_cycles > deadline) deadline = tmon.jump_cycle[step] + 2 * sweep_cycles;
+    wait_cycles = longint'(f.first_cycle - tmon.jump_cycle[step]) - backlog_cycles;
+    overtaken_released++;
+    if (wait_cycles > max_overtaken_wait) max_overtaken_wait = wait_cycles;
+    if (longint'(f.first_cycle) - backlog_cycles > longint'(deadline))
+      abt_log::error($sformatf("%s uid %0d stream %0d, S %s passed over by step %0d", name, e.uid, e.stream,
+                               abt_time_str(e.release_sched), step + 1),
+                     $sformatf("first beat by cycle %0d, %0d cycles after the step, frames ahead on the wire left out",
+                               deadline, deadline - tmon.jump_cycle[step]),
+                     $sformatf("%0d cycles", wait_cycles));
+  endfunction
+
+  // Both frames may have been judged between two forward steps of a turn or more that came
+  // close together, where hold does not keep their order
+  function bit close_steps_between(abt_expect a, abt_expect b);
+    for (int k = 1; k < tmon.jump_cycle.size(); k++) begin
+      if (tmon.jump_cycle[k] - tmon.jump_cycle[k-1] > step_release_cycles) continue;
+      if (abt_time_diff_ns(tmon.jump_to[k-1], tmon.jump_from[k-1]) < longint'(Slots * SlotNs)) continue;
+      if (abt_time_diff_ns(tmon.jump_to[k], tmon.jump_from[k]) < longint'(Slots * SlotNs)) continue;
+      if (a.steps_seen <= k && a.steps_seen + a.steps_pending >= k && b.steps_seen <= k &&
+          b.steps_seen + b.steps_pending >= k)
+        return 1;
+    end
+    return 0;
+  endfunction
+
+  // Held frames of one class share an egate queue, so they leave in S order across streams
+  function void check_class_order(abt_expect e, abt_frame f);
+    int c;
+    abt_expect previous;
+    c = e.tclass;
+    if (last_class_release.exists(c)) begin
+      previous = last_class_release[c];
+      class_order_checked++;
+      if (abt_time_diff_ns(e.release_sched, previous.release_sched) < 0) begin
+        if (abt_time_diff_ns(previous.release_sched, e.arrival_sched) > 716 &&
+            e.commit_cycle + 200 < last_class_release_cycle[c]) begin
+          if (close_steps_between(e, previous)) begin
+            close_step_reorders++;
+            abt_cover::hit("release_reordered_between_close_steps");
+          end else
+            abt_log::error($sformatf("%s class %0d time order at uid %0d stream %0d", name, c, e.uid, e.stream),
+                           $sformatf("S after %s (uid %0d)", abt_time_str(previous.release_sched), previous.uid),
+                           abt_time_str(e.release_sched));
+        end
+        return;
+      end
+    end
+    last_class_release[c] = e;
+    last_class_release_cycle[c] = f.first_cycle;
+  endfunction
+
   function void check_order_and_hold(abt_expect e, abt_frame f);
     longint held_ns;
     held_ns = longint'(f.first_ps - e.commit_ps) / 1000;
@@ -669,8 +830,12 @@ class abt_r2e_board;
       // for its way to egate plus egate's 160 ns commit lead.
       if (abt_time_diff_ns(last_release_sched[e.stream], e.arrival_sched) > 716 &&
           e.commit_cycle + 200 < last_release_cycle[e.stream]) begin
-        abt_log::error($sformatf("%s stream %0d order at uid %0d", name, e.stream, e.uid),
-                       $sformatf("ingress after %s", abt_time_str(last_release[e.stream])), abt_time_str(e.ingress));
+        if (step_checks && close_steps_between(e, last_release_expect[e.stream])) begin
+          close_step_reorders++;
+          abt_cover::hit("release_reordered_between_close_steps");
+        end else
+          abt_log::error($sformatf("%s stream %0d order at uid %0d", name, e.stream, e.uid),
+                         $sformatf("ingress after %s", abt_time_str(last_release[e.stream])), abt_time_str(e.ingress));
       end else begin
         arrived_after_later_frame++;
         abt_cover::hit("release_after_a_later_frame_left");
@@ -680,7 +845,9 @@ class abt_r2e_board;
       last_release[e.stream] = e.ingress;
       last_release_cycle[e.stream] = f.first_cycle;
       last_release_sched[e.stream] = e.release_sched;
+      last_release_expect[e.stream] = e;
     end
+    if (step_checks) check_class_order(e, f);
   endfunction
 
   function void check_content(abt_expect e, abt_frame f);
@@ -746,8 +913,15 @@ class abt_r2e_board;
     if (e.gate_drop)
       abt_log::error($sformatf("%s uid %0d class %0d, %0d bytes", name, e.uid, e.tclass, e.len),
                      "dropped as too long for every window of its class", "sent");
+    if (e.must_drop)
+      abt_log::error($sformatf("%s uid %0d stream %0d", name, e.uid, e.stream),
+                     $sformatf("dropped as %s or %s", e.maybe_drop.name(), e.alt_drop.name()), "sent");
     check_content(e, f);
     if (gates != null) gates.check_frame(e, f);
+    if (step_checks) begin
+      out_first_cycle.push_back(f.first_cycle);
+      out_wire_ps.push_back(longint'(f.len() + 24) * out_sink.ps_per_byte());
+    end
     if (e.hold) check_release(e, f);
     prev_first_ps = f.first_ps;
     prev_last_ps = f.last_ps;
@@ -809,7 +983,7 @@ class abt_r2e_board;
     foreach (quota.used[c]) quota.used[c] = 0;
     foreach (maybe_unseen[i]) counts.maybe[i] = maybe_unseen[i];
     counts.maybe[DropGateWindow] += gate_alternatives;
-    counts.alternatives = gate_alternatives;
+    counts.alternatives = gate_alternatives + step_alternatives;
     return lost;
   endfunction
 
@@ -837,6 +1011,14 @@ class abt_r2e_board;
     abt_log::figure($sformatf("%s.max_delay_cycles", name), $sformatf("%0d (limit %0d)", max_late_cycles,
                                                                       late_limit_cycles));
     abt_log::figure($sformatf("%s.max_held_ns", name), $sformatf("%0d (limit %0d)", max_held_ns, cfg.max_hold + SlotNs));
+    if (step_checks) begin
+      abt_log::figure($sformatf("%s.released_after_being_passed_over", name), $sformatf("%0d", overtaken_released));
+      abt_log::figure($sformatf("%s.max_wait_cycles_after_step", name),
+                      $sformatf("%0d (limit %0d, frames ahead on the wire left out)", max_overtaken_wait,
+                                step_release_cycles));
+      abt_log::figure($sformatf("%s.class_order_checked", name), $sformatf("%0d", class_order_checked));
+      abt_log::figure($sformatf("%s.reordered_between_close_steps", name), $sformatf("%0d", close_step_reorders));
+    end
     // one line for the summing step of sharded runs
     $display("RELEASE COUNT %s held %0d idle %0d within_2 %0d max_idle_delay %0d max_delay %0d limit %0d", name, released,
              idle_released, idle_on_time, max_idle_late_cycles, max_late_cycles, late_limit_cycles);

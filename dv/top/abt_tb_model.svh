@@ -166,6 +166,11 @@ class abt_expect;
   bit gate_maybe;
   bit seen;
   int cells;
+  int steps_seen;
+  int steps_pending;
+  bit alt_drop_valid;
+  abt_drop_e alt_drop;
+  bit must_drop;
 endclass
 
 // Per-stream sequence window
@@ -265,6 +270,8 @@ class abt_hold_model;
   abt_tb_time_t last_offset;
   int slot_count[longint];
   longint margin_ns = 2_000;
+  abt_tb_time_t announced[int];
+  int last_announced;
 
   function new(abt_cfg cfg, abt_time_monitor tmon);
     this.cfg = cfg;
@@ -278,6 +285,25 @@ class abt_hold_model;
     raised_since_step = 0;
     last_offset = 0;
     slot_count.delete();
+    announced.delete();
+    last_announced = 0;
+  endfunction
+
+  // A forward step about to be written. A frame that arrives before time_o shows it may
+  // still be judged after it, so such frames get the fates of both sides.
+  function void announce_forward(abt_tb_time_t size);
+    int ordinal;
+    ordinal = tmon.jump_cycle.size() > last_announced ? tmon.jump_cycle.size() : last_announced;
+    ordinal++;
+    announced[ordinal] = size;
+    last_announced = ordinal;
+  endfunction
+
+  function int steps_by(longint unsigned cycle);
+    int n;
+    n = 0;
+    foreach (tmon.jump_cycle[i]) if (tmon.jump_cycle[i] <= cycle) n++;
+    return n;
   endfunction
 
   function bit retired(abt_offset_record r, abt_tb_time_t now_sched);
@@ -318,32 +344,22 @@ class abt_hold_model;
     return longint'(s[79:16] >> 8);
   endfunction
 
-  // Fate of a held frame arriving at schedule time now, in the order of the policy table.
-  // Decisions within margin_ns of a threshold come back as FateMaybe.
-  function abt_fate_e admit(abt_expect e, abt_tb_time_t now, output abt_drop_e drop, output bit late_release,
-                            output bit late_release_maybe);
+  // The policy table at schedule time now, without changing any state
+  function abt_fate_e policies(abt_expect e, abt_tb_time_t release_time, abt_tb_time_t now, output abt_drop_e drop,
+                               output bit late_release, output bit late_release_maybe, output bit below_floor);
     longint ahead_ns;
-    abt_tb_time_t release_time;
     abt_fate_e fate;
-    follow_steps(now);
-    release_time = e.ingress + (abt_tb_time_t'(cfg.bridge_delay) << 16);
-    e.release_sched = release_time + offset_of(release_time);
     ahead_ns = abt_time_diff_ns(e.release_sched, now);
     late_release = 0;
     late_release_maybe = 0;
+    below_floor = 0;
     fate = FateSend;
     drop = DropTooEarly;
     if (ahead_ns > longint'(cfg.max_hold) + margin_ns) return FateDrop;
     if (ahead_ns > longint'(cfg.max_hold) - margin_ns) fate = FateMaybe;
 
-    if (!any_admitted || abt_time_diff(release_time, highest_release) > 0) begin
-      highest_release = release_time;
-      raised_since_step = 1;
-    end
-    any_admitted = 1;
-
     if (floor != null && abt_time_diff(release_time, floor.boundary) <= 0) begin
-      abt_cover::hit("hold_floor_drop");
+      below_floor = 1;
       drop = DropLate;
       return FateDrop;
     end
@@ -356,15 +372,93 @@ class abt_hold_model;
       drop = DropLate;
     end
 
-    if (fate == FateSend) begin
-      if (slot_count[slot_of(e.release_sched)] >= int'(cfg.slot_limit)) begin
-        drop = DropOverflow;
-        return FateDrop;
-      end
-      slot_count[slot_of(e.release_sched)]++;
+    if (fate == FateSend && slot_count[slot_of(e.release_sched)] >= int'(cfg.slot_limit)) begin
+      drop = DropOverflow;
+      return FateDrop;
     end
     if (ahead_ns < -margin_ns) late_release = 1;
     else if (ahead_ns < margin_ns) late_release_maybe = 1;
+    return fate;
+  endfunction
+
+  // Fate of a held frame arriving at schedule time now, in the order of the policy table.
+  // Decisions within margin_ns of a threshold come back as FateMaybe, and so do frames whose
+  // fate depends on which side of an announced forward step they are judged, or on how long
+  // they may wait before admission (stall_ns).
+  function abt_fate_e admit(abt_expect e, abt_tb_time_t now, longint stall_ns, output abt_drop_e drop,
+                            output bit late_release, output bit late_release_maybe);
+    abt_tb_time_t release_time;
+    abt_tb_time_t judged_at;
+    abt_fate_e fate;
+    abt_fate_e side_fate;
+    abt_drop_e side_drop;
+    bit side_late;
+    bit side_late_maybe;
+    bit below_floor;
+    bit any_sent;
+    bit all_sent;
+    bit any_late;
+    bit all_late;
+    bit passed_early;
+    bit listed;
+    abt_drop_e drops[$];
+
+    follow_steps(now);
+    release_time = e.ingress + (abt_tb_time_t'(cfg.bridge_delay) << 16);
+    e.release_sched = release_time + offset_of(release_time);
+    e.steps_seen = steps_by(e.commit_cycle);
+    e.steps_pending = 0;
+    while (announced.exists(e.steps_seen + e.steps_pending + 1)) e.steps_pending++;
+
+    judged_at = now;
+    any_sent = 0;
+    all_sent = 1;
+    any_late = 0;
+    all_late = 1;
+    late_release_maybe = 0;
+    passed_early = 0;
+    for (int k = 0; k <= e.steps_pending + (stall_ns > 0); k++) begin
+      if (k > e.steps_pending) judged_at += abt_ns(stall_ns);
+      else if (k > 0) judged_at += announced[e.steps_seen + k];
+      side_fate = policies(e, release_time, judged_at, side_drop, side_late, side_late_maybe, below_floor);
+      if (below_floor) abt_cover::hit("hold_floor_drop");
+      if (!(side_fate == FateDrop && side_drop == DropTooEarly)) passed_early = 1;
+      if (side_fate != FateDrop) any_sent = 1;
+      if (side_fate != FateSend) begin
+        all_sent = 0;
+        listed = 0;
+        foreach (drops[i]) if (drops[i] == side_drop) listed = 1;
+        if (!listed) drops.push_back(side_drop);
+      end
+      if (side_fate != FateDrop) begin
+        any_late |= side_late;
+        all_late &= side_late;
+        late_release_maybe |= side_late_maybe || side_fate == FateMaybe;
+      end
+    end
+    if (e.steps_pending > 0 && drops.size() > 0 && any_sent) abt_cover::hit("hold_step_either_side");
+
+    // Only a frame that passes the too-early test raises the largest admitted R
+    if (passed_early && (!any_admitted || abt_time_diff(release_time, highest_release) > 0)) begin
+      highest_release = release_time;
+      raised_since_step = 1;
+    end
+    if (passed_early) any_admitted = 1;
+
+    if (drops.size() > 2) abt_log::error("hold model", "at most two drop reasons for one frame",
+                                         $sformatf("%0d", drops.size()));
+    drop = drops.size() > 0 ? drops[0] : DropTooEarly;
+    if (drops.size() > 1) begin
+      e.alt_drop_valid = 1;
+      e.alt_drop = drops[1];
+    end
+    e.must_drop = !any_sent;
+    if (all_sent) begin
+      fate = FateSend;
+      slot_count[slot_of(e.release_sched)]++;
+    end else fate = any_sent || drops.size() > 1 ? FateMaybe : FateDrop;
+    late_release = any_late && all_late && !late_release_maybe;
+    if (any_late && !all_late) late_release_maybe = 1;
     return fate;
   endfunction
 endclass

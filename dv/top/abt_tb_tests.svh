@@ -97,6 +97,7 @@ class abt_tests;
   abt_rng rng;
   longint unsigned start_cycle;
   longint unsigned init_cycles;
+  int steps_written;
 
   function new(virtual abt_ctl_if ctl);
     this.ctl = ctl;
@@ -321,6 +322,11 @@ class abt_tests;
       "gates_jumbo_switch": test_gates_jumbo_switch();
       "gates_step": test_gates_step();
       "hop_gates": test_hop_gates();
+      "steps_forward_many": test_steps_forward_many();
+      "steps_epoch_alias": test_steps_epoch_alias();
+      "steps_close_pair": test_steps_close_pair();
+      "steps_mixed": test_steps_mixed();
+      "steps_edge": test_steps_edge();
       default: abt_log::error("plusarg +test", "a known test name", name == "" ? "none" : name);
     endcase
     finish();
@@ -333,5 +339,18 @@ class abt_tests;
   extern task test_hold_floor_record();
   extern task send_held(int count, longint low_ns, longint high_ns);
   extern task backward_step(abt_block_env env);
+  extern task forward_steps(abt_block_env env, longint sizes_ns[$], int gap_cycles, int lead_cycles);
+  extern task check_steps_seen(abt_block_env env);
+  extern task local_forward_step(abt_block_env env, longint size_ns);
+  extern task both_ends_step(abt_block_env env, longint size_ns);
+  extern task step_back(abt_block_env env, longint size_ns);
+  extern task step_landing(abt_block_env env, abt_tb_time_t size, longint unsigned visible, int latency,
+                           output longint unsigned write_start);
+  extern function abt_tb_time_t time_at(abt_block_env env, longint unsigned cycle);
+  extern task test_steps_forward_many();
+  extern task test_steps_epoch_alias();
+  extern task test_steps_close_pair();
+  extern task test_steps_mixed();
+  extern task test_steps_edge();
   `include "abt_tb_tests_gates.svh"
 endclass
