@@ -970,7 +970,9 @@ class abt_r2e_board;
       if (held[i].fate == FateMaybe && int'(held[i].tclass) == protect_class && held[i].maybe_drop == DropNoBuffer)
         abt_log::error($sformatf("%s held uid %0d of scheduled class %0d", name, held[i].uid, protect_class), "sent",
                        "refused by the quota");
-      if (held[i].fate == FateMaybe && held[i].maybe_drop == DropNoBuffer) stream_refused++;
+      if (held[i].fate == FateMaybe &&
+          (held[i].maybe_drop == DropNoBuffer || (held[i].alt_drop_valid && held[i].alt_drop == DropNoBuffer)))
+        stream_refused++;
       if (held[i].fate == FateMaybe) unseen(held[i]);
       else begin
         lost++;
