@@ -102,8 +102,9 @@ task abt_tests::test_steps_forward_many();
   final_checks();
 endtask
 
-// Nine back-to-back steps of 1.5 turns while the wheel is still walking the turn skipped
-// by a step just before, so frames judged before the run wait in admission through it
+// Three runs of a step of exactly one turn and nine of 1.5 turns, 36, 316 and 616 cycles
+// apart. The walk after the first step holds frames judged before the run in admission
+// while the other nine come, which is the case that aliased a 3-bit step count.
 task abt_tests::test_steps_epoch_alias();
   abt_block_env env;
   abt_held_sender sender;
