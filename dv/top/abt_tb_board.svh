@@ -540,22 +540,26 @@ class abt_r2e_board;
   // How long hold may keep seq_hold low for a frame arriving now. During the walk after a
   // step that leaves the loader up to a turn behind, a frame a turn or more ahead of the
   // loader waits for the walk (3 cycles a slot plus frames). After a step of a turn or more
-  // during a sweep or its queue, frames wait until that queue has been admitted.
+  // during a walk, or during a sweep or its queue, frames wait until that queue has been
+  // admitted and the next sweep is under way.
   function longint hold_stall_ns(abt_expect e);
     longint unsigned stall_end;
+    longint unsigned busy_end;
     stall_end = 0;
+    busy_end = 0;
     foreach (tmon.jump_cycle[i]) begin
       longint size_ns;
-      if (tmon.jump_cycle[i] > e.commit_cycle) continue;
+      longint unsigned walk_end;
+      if (tmon.jump_cycle[i] > e.commit_cycle) break;
       size_ns = abt_time_diff_ns(tmon.jump_to[i], tmon.jump_from[i]);
-      if (size_ns <= longint'(Slots * SlotNs + SlotNs) && size_ns + longint'(cfg.max_hold) >= longint'(Slots * SlotNs)) begin
-        longint unsigned walk_end;
+      if (size_ns >= TurnNs && tmon.jump_cycle[i] <= busy_end && tmon.jump_cycle[i] + 2 * sweep_cycles > stall_end)
+        stall_end = tmon.jump_cycle[i] + 2 * sweep_cycles;
+      if (size_ns > TurnNs && tmon.jump_cycle[i] + sweep_cycles > busy_end) busy_end = tmon.jump_cycle[i] + sweep_cycles;
+      if (size_ns <= TurnNs + longint'(SlotNs) && size_ns + longint'(cfg.max_hold) >= TurnNs) begin
         walk_end = tmon.jump_cycle[i] + 3 * longint'(size_ns / SlotNs) + 3_000;
         if (walk_end > stall_end) stall_end = walk_end;
+        if (walk_end > busy_end) busy_end = walk_end;
       end
-      if (size_ns >= longint'(Slots * SlotNs) && i > 0 && tmon.jump_cycle[i] - tmon.jump_cycle[i-1] <= 2 * sweep_cycles &&
-          tmon.jump_cycle[i] + 2 * sweep_cycles > stall_end)
-        stall_end = tmon.jump_cycle[i] + 2 * sweep_cycles;
     end
     return stall_end > e.commit_cycle ? longint'(stall_end - e.commit_cycle) * longint'(ClockPs) / 1000 : 0;
   endfunction
@@ -777,8 +781,8 @@ class abt_r2e_board;
   function bit close_steps_between(abt_expect a, abt_expect b);
     for (int k = 1; k < tmon.jump_cycle.size(); k++) begin
       if (tmon.jump_cycle[k] - tmon.jump_cycle[k-1] > step_release_cycles) continue;
-      if (abt_time_diff_ns(tmon.jump_to[k-1], tmon.jump_from[k-1]) < longint'(Slots * SlotNs)) continue;
-      if (abt_time_diff_ns(tmon.jump_to[k], tmon.jump_from[k]) < longint'(Slots * SlotNs)) continue;
+      if (abt_time_diff_ns(tmon.jump_to[k-1], tmon.jump_from[k-1]) < TurnNs) continue;
+      if (abt_time_diff_ns(tmon.jump_to[k], tmon.jump_from[k]) < TurnNs) continue;
       if (a.steps_seen <= k && a.steps_seen + a.steps_pending >= k && b.steps_seen <= k &&
           b.steps_seen + b.steps_pending >= k)
         return 1;

@@ -252,6 +252,8 @@ class abt_seq_model;
   endfunction
 endclass
 
+localparam longint TurnNs = longint'(Slots) * longint'(SlotNs);
+
 // Schedule offset records kept at backward steps
 class abt_offset_record;
   abt_tb_time_t boundary;

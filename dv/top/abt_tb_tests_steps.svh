@@ -1,7 +1,5 @@
 // Forward steps of a wheel turn or more, close steps, mixed steps and steps on a release edge
 
-localparam longint TurnNs = longint'(Slots) * longint'(SlotNs);
-
 // Held frames of streams 0 to 3 at a steady pace until stopped
 class abt_held_sender;
   abt_tests tests;
