@@ -110,6 +110,20 @@ equal the number of such frames that never appeared. Hold decisions within
 every counter is read through APB and compared with the model, and both
 free-cell counts must be 2,048.
 
+Forward steps need two more allowances. A frame that is still on its way
+to hold when a step lands can be judged on either side of it. The tests
+therefore tell the hold model of a forward step about 400 cycles before
+they write it, and a frame that arrives between that notice and the step
+gets the fates of both sides. Where they differ the frame may be sent or
+dropped, and where both sides drop it the counter may be either one. Hold
+may also keep seq_hold low after a step: during the walk after a step that
+leaves the loader about a turn behind (3 cycles a skipped slot, plus 3,000
+cycles for the frames), and after a step of a turn or more that comes
+during a walk, a sweep or its queue (18,000 cycles, two sweeps with their
+queues). Once bufm's commit FIFO is full it drops frames as no buffer, so
+a held frame that arrives in such a window may be refused, and its policies
+are judged at both ends of the window.
+
 Tests
 -----
 
@@ -269,6 +283,37 @@ Tests
        (60 to 9,212 bytes) through the modem, a list at B and a switch to
        another list in mid-run.
      - the three gate cover points (each must be hit)
+   * - steps_forward_many
+     - Thirteen forward steps at both ends, 60 to 120 us apart, of one turn
+       (524,288 ns), 600 us, two, five and eight turns, 10 ms, 1 s and a
+       turn and one slot, a pair (1 ms and 0.7 ms) and a run of three
+       3-turn steps 36 cycles apart. Held frames of four streams arrive
+       every 300 to 900 cycles throughout.
+     - frames passed over, longest wait after a step, order checks
+   * - steps_epoch_alias
+     - Three runs of a step of exactly one turn and nine of 1.5 turns,
+       36, 316 and 616 cycles apart, with a held frame every 150 to 400
+       cycles. The walk after the first step keeps frames judged before the
+       run in admission while the other nine come.
+     - as steps_forward_many
+   * - steps_close_pair
+     - Six pairs of forward steps of one to 19 turns, 1, 2, 5, 10, 15 and
+       20 us apart, with frames judged between them.
+     - frames reordered between close steps
+   * - steps_mixed
+     - Backward steps of 100, 150 and 50 us at this block alone, each
+       undone later by a forward step at this block alone, and forward
+       steps of 1.5 and 2.5 turns at both ends with up to two offset
+       records live. Frames arrive with R below, between and above the
+       boundaries, and through the 2.5-turn step.
+     - records live at the forward steps
+   * - steps_edge
+     - Steps of 100 us, 300 us, one, 1.5, two and eight turns, each landed
+       in a chosen cycle, with frames held whose S is the last instant
+       before the step (T0), the first one after it (T1, for the two steps
+       shorter than MAX_HOLD) and a nanosecond to each side. T0 and T1 are
+       predicted from ``time_o`` and checked after the step.
+     - step latency, edge frames
 
 The CI list is ``dv/top/tests.list``. ``dv/top/long/tests.list`` holds the
 longer runs of the line-rate tests and of hop_sched_reserve.
@@ -315,6 +360,24 @@ order, so it is counted and not failed. The frame counts as in time when
 its last beat came more than 716 ns before the other frame's S, which
 covers 200 cycles from ``s_radio`` to egate and egate's commit up to
 160 ns before S.
+
+The step tests (``steps_*``) check more:
+
+* A frame held before a forward step that passes its S must start within
+  12,000 cycles of the step, not counting the wire time of the frames that
+  left ``m_eth`` since the step. 12,000 cycles cover a sweep, its queue and
+  the walk from the restart slot. For a run of steps less than 12,000
+  cycles apart the limit counts from the last one, and is at least 18,000
+  cycles after the first.
+* Held frames of one class share an egate queue, so they must leave in S
+  order across streams, with the same allowance for late arrivals.
+* Only frames with S up to 60 us after a step are exempt from the release
+  bound, instead of one step size.
+* A frame due just before a step that starts after it is measured in
+  cycles, without the step.
+* Frames that may have been judged between two forward steps of a turn or
+  more less than 12,000 cycles apart may leave out of order among
+  themselves, as the hold section states. They are counted.
 
 Gate windows
 ------------
@@ -702,6 +765,10 @@ extra and do not count.
        frames, and one after SEQ_TIMEOUT
    * - ``r2e_late_release``
      - A frame released late but within LATE_TOLERANCE
+   * - ``hold_step_either_side``, ``r2e_arrival_in_hold_stall``
+     - A held frame whose fate depends on the side of a forward step on
+       which it is judged, and one that arrives while hold may keep
+       seq_hold low after a step
    * - ``reset_with_s_eth_open``, ``reset_with_m_eth_open``,
        ``reset_with_s_radio_open``, ``reset_with_A.m_radio_open``
      - A reset with a frame open on each port
