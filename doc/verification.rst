@@ -560,6 +560,58 @@ one that retires a record at its boundary plus its own offset,
 held_floor_record fails on frames that the block dropped as late and the
 altered model expected on ``m_eth``.
 
+The five step tests were run alone with seed 1 (``python3 dv/run_tests.py
+--list dv/top/tests.list --only NAME``), against the hold unit of this tree
+and against the hold unit that takes turn steps up one at a time, which
+waits with a turn step that comes while an earlier one is handled and
+marks waiting frames stale with a sticky bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 16 50
+
+   * - Test
+     - This tree
+     - Turn steps one at a time
+     - Figures
+   * - steps_forward_many
+     - fail (known)
+     - pass
+     - This tree: from 56 us after the three 3-turn steps, admission
+       stalls for about 190 us, 75 frames are refused as no buffer with
+       1,927 cells free and 15 are dropped as late, and frames admitted
+       after the steps leave up to 6,731 cycles after S and out of S order.
+       With the change: 722 held frames offered, 484 passed over by a step
+       and released at most 568 cycles after it, 206 on an idle port all
+       within 2 cycles, one late drop.
+   * - steps_epoch_alias
+     - fail (known)
+     - pass
+     - This tree: frames passed over by the first run leave 43,268 cycles
+       after its first step, the second run makes ``a_release_order`` and
+       ``a_sorter_order`` fail, 12 frames leave ``m_eth`` twice, 180 never
+       leave, and 30 cells are missing after the drain. With the change:
+       374 passed over, released at most 2,224 cycles after the step, 24
+       frames refused as no buffer and 26 dropped as late while admission
+       was stalled.
+   * - steps_close_pair
+     - pass
+     - pass
+     - 889 to 890 frames passed over, at most 1,759 cycles after the step,
+       none reordered between close steps, 1 and 4 frames refused as no
+       buffer while admission was stalled
+   * - steps_mixed
+     - pass
+     - pass
+     - 221 frames passed over, at most 252 cycles after the step, 43 late
+       drops, four offset records live by the model at the forward steps
+   * - steps_edge
+     - pass
+     - pass
+     - 24 edge frames, every step landed in its cycle with the predicted T0
+       and T1, passed-over frames released at most 3,390 cycles after the
+       step (the walk after the 300 us step)
+
 Stimulus files
 --------------
 
