@@ -672,6 +672,7 @@ class abt_r2e_board;
 
     // S passed over by a forward step: due from the step on, in time order. Frames due within
     // one step size after it queue behind that burst, so they are exempt from the bound too.
+    // With step_checks that span ends 60 us after the step, whatever the step's size.
     foreach (tmon.jump_cycle[i]) begin
       abt_tb_time_t exempt_to;
       exempt_to = tmon.jump_to[i] + (tmon.jump_to[i] - tmon.jump_from[i]);
