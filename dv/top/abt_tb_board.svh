@@ -799,7 +799,8 @@ class abt_r2e_board;
     if (last_class_release.exists(c)) begin
       previous = last_class_release[c];
       class_order_checked++;
-      if (abt_time_diff_ns(e.release_sched, previous.release_sched) < 0) begin
+      // the sorter key has whole nanoseconds, and equal keys leave in insertion order
+      if (longint'(e.release_sched[79:16] - previous.release_sched[79:16]) < 0) begin
         if (abt_time_diff_ns(previous.release_sched, e.arrival_sched) > 716 &&
             e.commit_cycle + 200 < last_class_release_cycle[c]) begin
           if (close_steps_between(e, previous)) begin
@@ -829,7 +830,9 @@ class abt_r2e_board;
 
     // Order within a stream. A frame that reaches hold only after a frame with a later
     // release time has left (possible within LATE_TOLERANCE) cannot be put back in order.
-    if (last_release.exists(e.stream) && abt_time_diff(e.ingress, last_release[e.stream]) < 0) begin
+    // Frames due in the same nanosecond leave in the order hold took them.
+    if (last_release.exists(e.stream) && abt_time_diff(e.ingress, last_release[e.stream]) < 0 &&
+        e.release_sched[79:16] != last_release_sched[e.stream][79:16]) begin
       // Hold hands a frame to egate before its S, and egate queues it, so an earlier frame
       // is in time only if it arrived well before the later one's S: 200 cycles (556 ns)
       // for its way to egate plus egate's 160 ns commit lead.
