@@ -612,6 +612,10 @@ marks waiting frames stale with a sticky bit.
        and T1, passed-over frames released at most 3,390 cycles after the
        step (the walk after the 300 us step)
 
+With seed 2 (``+seed=2`` on the test's line), steps_close_pair and
+steps_mixed also pass against this tree, and steps_forward_many and
+steps_epoch_alias pass against the changed hold unit.
+
 Stimulus files
 --------------
 
