@@ -210,8 +210,9 @@ module abt_bufm #(
   assign table_read_ready = !table_write;
 
   abt_ram_sp #(
-      .Depth(NumCells),
-      .Width(TableW)
+      .Depth       (NumCells),
+      .Width       (TableW),
+      .HoldReadData(1'b0)
   ) u_table_ram (
       .clk  (clk),
       .en   (table_write || table_read_valid),
@@ -268,7 +269,6 @@ module abt_bufm #(
       .NumCells(NumCells)
   ) u_data (
       .clk        (clk),
-      .rst_n      (rst_n),
       .write_valid(row_write_valid),
       .write_ready(row_write_ready),
       .write_addr (row_write_addr),

@@ -1,6 +1,7 @@
 // Data RAM of the buffer with its port arbiter. Row writes from the write
-// port and row reads from the read engine share the one-port RAM, taking
-// turns when both are waiting, so each side gets at least every other cycle.
+// port always go first, because the write port keeps no copy of a row. A
+// frame writes at most two rows in consecutive cycles and then leaves the
+// RAM free for at least three, which the read engine is sized for.
 module abt_bufm_data #(
     parameter int unsigned NumCells = 2048,
     localparam int unsigned Rows = 2 * NumCells,
@@ -8,7 +9,6 @@ module abt_bufm_data #(
     localparam int unsigned RowW = abt_pkg::RowW
 ) (
     input logic clk,
-    input logic rst_n,
 
     // Row writes
     input  logic                write_valid,
@@ -23,27 +23,18 @@ module abt_bufm_data #(
     output logic [    RowW-1:0] read_data
 );
 
-  logic last_write_q;
   logic grant_write;
   logic grant_read;
 
-  // Turn taking
-  assign grant_write = write_valid && (!read_valid || !last_write_q);
-  assign grant_read  = read_valid && !grant_write;
+  assign grant_write = write_valid;
+  assign grant_read  = read_valid && !write_valid;
   assign write_ready = grant_write;
   assign read_ready  = grant_read;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_write_q <= 1'b0;
-    end else if (grant_write || grant_read) begin
-      last_write_q <= grant_write;
-    end
-  end
-
   abt_ram_sp #(
-      .Depth(Rows),
-      .Width(RowW)
+      .Depth       (Rows),
+      .Width       (RowW),
+      .HoldReadData(1'b0)
   ) u_data_ram (
       .clk  (clk),
       .en   (grant_write || grant_read),

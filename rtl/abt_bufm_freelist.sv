@@ -119,8 +119,9 @@ module abt_bufm_freelist #(
   end
 
   abt_ram_sp #(
-      .Depth(NumCells),
-      .Width(PtrW)
+      .Depth       (NumCells),
+      .Width       (PtrW),
+      .HoldReadData(1'b0)
   ) u_link_ram (
       .clk  (clk),
       .en   (ram_en),

@@ -3,7 +3,7 @@
 // its rows (or its only row) are in the FIFO or landing, so that once a
 // frame has started its beats follow each other without a gap.
 module abt_bufm_read_beat #(
-    parameter int unsigned RowFifoDepth = 4,
+    parameter int unsigned RowFifoDepth = 3,
     localparam int unsigned RowW = abt_pkg::RowW,
     localparam int unsigned DataW = abt_pkg::DataW
 ) (

@@ -1,12 +1,12 @@
 // Write port of the buffer manager. Beats are gathered four at a time into
 // 256-bit rows, and a cell is taken from the prefetch FIFO when the first row
 // of the cell is written, so a frame that is aborted early takes nothing. A
-// frame that finds no prefetched cell is marked no-buffer and writes nothing
-// more. Every frame that took a cell, and every committed frame, ends with
-// one end event for admission.
+// row goes to the data RAM straight from the gather registers in the cycle
+// after its last beat. A frame that finds no prefetched cell is marked
+// no-buffer and writes nothing more. Every frame that took a cell, and every
+// committed frame, ends with one end event for admission.
 module abt_bufm_write #(
     parameter int unsigned NumCells = 2048,
-    parameter int unsigned RowFifoDepth = 4,
     localparam int unsigned PtrW = $clog2(NumCells),
     localparam int unsigned RowAddrW = PtrW + 1,
     localparam int unsigned RowW = abt_pkg::RowW,
@@ -38,9 +38,13 @@ module abt_bufm_write #(
     output logic [PtrW-1:0] link_write_cell,
     output logic [PtrW-1:0] link_write_next,
 
-    // Rows to the data RAM
+    // Rows to the data RAM, granted at once
     output logic                row_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // The data RAM gives row writes priority, so this is always high with
+    // row_valid. The checker asserts it.
     input  logic                row_ready,
+    // verilator lint_on UNUSEDSIGNAL
     output logic [RowAddrW-1:0] row_addr,
     output logic [    RowW-1:0] row_data,
 
@@ -66,47 +70,44 @@ module abt_bufm_write #(
   localparam int unsigned Lanes = RowW / DataW;
 
   // Frame state
-  logic                   in_frame_q;
-  logic                   nobuf_q;
-  logic      [       2:0] pos_q;
-  logic      [  PtrW-1:0] head_q;
-  logic      [  PtrW-1:0] cell_q;
-  logic      [   CellW:0] cells_q;
-  logic      [ DataW-1:0] gather_q       [Lanes-1];
+  logic                     in_frame_q;
+  logic                     nobuf_q;
+  logic      [         2:0] pos_q;
+  logic      [    PtrW-1:0] head_q;
+  logic      [    PtrW-1:0] cell_q;
+  logic      [     CellW:0] cells_q;
+  logic      [   DataW-1:0] gather_q       [Lanes];
+
+  // Row write
+  logic                     row_valid_q;
+  logic      [RowAddrW-1:0] row_addr_q;
 
   // Pending chain link
-  logic                   link_pending_q;
-  logic      [  PtrW-1:0] link_cell_q;
-  logic      [  PtrW-1:0] link_next_q;
+  logic                     link_pending_q;
+  logic      [    PtrW-1:0] link_cell_q;
+  logic      [    PtrW-1:0] link_next_q;
 
   // Frame table write
-  logic                   table_write_q;
-  logic      [  PtrW-1:0] table_addr_q;
-  logic      [TableW-1:0] table_data_q;
+  logic                     table_write_q;
+  logic      [    PtrW-1:0] table_addr_q;
+  logic      [  TableW-1:0] table_data_q;
 
   // Beat decode
-  logic                   beat;
-  logic                   last;
-  logic                   commit;
-  logic      [       2:0] pos;
-  logic                   nobuf;
-  logic      [   CellW:0] cells;
-  logic                   row_done;
-  logic                   need_cell;
-  logic                   take;
-  logic                   nobuf_next;
-  logic      [   CellW:0] cells_next;
-  logic      [  PtrW-1:0] head_next;
-  logic      [  PtrW-1:0] cell_next;
-  logic                   row_push;
-  logic      [  RowW-1:0] row_merged;
-
-  // Both FIFOs are sized so that a push never waits. The checker
-  // asserts that, since the write port cannot stall parse.
-  // verilator lint_off UNUSEDSIGNAL
-  logic                   row_in_ready;
-  // verilator lint_on UNUSEDSIGNAL
-  abt_desc_t              desc_out;
+  logic                     beat;
+  logic                     last;
+  logic                     commit;
+  logic      [         2:0] pos;
+  logic                     nobuf;
+  logic      [     CellW:0] cells;
+  logic                     row_done;
+  logic                     need_cell;
+  logic                     take;
+  logic                     nobuf_next;
+  logic      [     CellW:0] cells_next;
+  logic      [    PtrW-1:0] head_next;
+  logic      [    PtrW-1:0] cell_next;
+  logic                     row_push;
+  abt_desc_t                desc_out;
 
   assign beat   = enable && parse_bufm_valid;
   assign last   = parse_bufm_beat.last;
@@ -129,18 +130,8 @@ module abt_bufm_write #(
   assign prefetch_take = take;
 
   // Row assembly
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      if ((lane == Lanes - 1) || (pos[1:0] == 2'(lane))) begin
-        row_merged[lane*DataW+:DataW] = parse_bufm_beat.data;
-      end else begin
-        row_merged[lane*DataW+:DataW] = gather_q[lane];
-      end
-    end
-  end
-
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < Lanes - 1; lane++) begin
+    for (int lane = 0; lane < Lanes; lane++) begin
       if (beat && (pos[1:0] == 2'(lane))) begin
         gather_q[lane] <= parse_bufm_beat.data;
       end
@@ -185,24 +176,31 @@ module abt_bufm_write #(
   assign link_write_cell  = link_cell_q;
   assign link_write_next  = link_next_q;
 
-  // Rows waiting for the data RAM
-  // Fill level not used
-  // verilator lint_off PINCONNECTEMPTY
-  abt_sync_fifo #(
-      .Width(RowAddrW + RowW),
-      .Depth(RowFifoDepth)
-  ) u_row_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (row_push),
-      .in_ready (row_in_ready),
-      .in_data  ({cell_next, pos[2], row_merged}),
-      .out_valid(row_valid),
-      .out_ready(row_ready),
-      .out_data ({row_addr, row_data}),
-      .count    ()
-  );
-  // verilator lint_on PINCONNECTEMPTY
+  // Row write. The beat after a full row only replaces lane 0, and it does
+  // so at the end of the write cycle, so the gather registers need no copy.
+  // Lanes past a frame's last beat keep bytes of an earlier row.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_valid_q <= 1'b0;
+    end else begin
+      row_valid_q <= row_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_push) begin
+      row_addr_q <= {cell_next, pos[2]};
+    end
+  end
+
+  assign row_valid = row_valid_q;
+  assign row_addr  = row_addr_q;
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      row_data[lane*DataW+:DataW] = gather_q[lane];
+    end
+  end
 
   // End event
   always_comb begin

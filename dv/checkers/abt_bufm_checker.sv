@@ -51,8 +51,8 @@ module abt_bufm_checker #(
     input logic link_write_valid,
     input logic link_write_ready,
     input logic link_load,
-    input logic row_push,
-    input logic row_push_ready,
+    input logic row_write,
+    input logic row_write_ready,
     input logic end_valid,
     input logic end_ready,
 
@@ -217,8 +217,8 @@ module abt_bufm_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     link_load |-> !link_write_valid || link_write_ready);
 
-  a_write_row_fifo :
-  assert property (@(posedge clk) disable iff (!rst_n) row_push |-> row_push_ready);
+  a_write_row_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) row_write |-> row_write_ready);
 
   a_end_fifo :
   assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> end_ready);
@@ -371,8 +371,8 @@ bind abt_bufm abt_bufm_checker #(
     .link_write_valid   (link_write_valid),
     .link_write_ready   (link_write_ready),
     .link_load          (u_write.take && (u_write.cells != '0)),
-    .row_push           (u_write.row_push),
-    .row_push_ready     (u_write.row_in_ready),
+    .row_write          (u_write.row_valid),
+    .row_write_ready    (u_write.row_ready),
     .end_valid          (end_valid),
     .end_ready          (end_ready),
     .end_head_valid     (u_admit.end_fifo_valid),

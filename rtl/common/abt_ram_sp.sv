@@ -3,11 +3,13 @@
 // macros: 256x256 for rows of 256 bits or more, 2048x39 for deep narrow
 // arrays and 256x32 for the rest. A read and a write of the same address in
 // one cycle returns the old contents, and read data stay until the next
-// read.
+// read. A user that takes read data only in the cycle after the read can set
+// HoldReadData to 0, which leaves out the hold register of a macro array.
 module abt_ram_sp #(
-    parameter  int unsigned Depth = 256,
-    parameter  int unsigned Width = 32,
-    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Depth        = 256,
+    parameter  int unsigned Width        = 32,
+    parameter  bit          HoldReadData = 1'b1,
+    localparam int unsigned AddrW        = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk,
     input  logic             en,
@@ -106,23 +108,28 @@ module abt_ram_sp #(
       end
     end
 
-    // Read data held until the next read. A macro's output is not defined
-    // while ce_in is low, and several units use a read result for a few
-    // cycles while they stall.
-    logic             read_q;
     logic [Width-1:0] macro_rdata;
-    logic [Width-1:0] hold_rdata_q;
 
     assign macro_rdata = bank_rdata[bank_q][Width-1:0];
 
-    always_ff @(posedge clk) begin
-      read_q <= en;
-      if (read_q) begin
-        hold_rdata_q <= macro_rdata;
-      end
-    end
+    if (HoldReadData) begin : g_hold
+      // Read data held until the next read. A macro's output is not defined
+      // while ce_in is low, and several units use a read result for a few
+      // cycles while they stall.
+      logic             read_q;
+      logic [Width-1:0] hold_rdata_q;
 
-    assign rdata = read_q ? macro_rdata : hold_rdata_q;
+      always_ff @(posedge clk) begin
+        read_q <= en;
+        if (read_q) begin
+          hold_rdata_q <= macro_rdata;
+        end
+      end
+
+      assign rdata = read_q ? macro_rdata : hold_rdata_q;
+    end else begin : g_no_hold
+      assign rdata = macro_rdata;
+    end
 
   end
 

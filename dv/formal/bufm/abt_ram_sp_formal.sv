@@ -4,9 +4,10 @@
 // checker can look at each one. Data rows read back as unconstrained
 // values, because no property depends on frame bytes.
 module abt_ram_sp #(
-    parameter  int unsigned Depth = 256,
-    parameter  int unsigned Width = 32,
-    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+    parameter  int unsigned Depth        = 256,
+    parameter  int unsigned Width        = 32,
+    parameter  bit          HoldReadData = 1'b1,
+    localparam int unsigned AddrW        = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic             clk,
     input  logic             en,
