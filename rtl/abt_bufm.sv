@@ -87,6 +87,10 @@ module abt_bufm #(
   abt_bufm_end_t                     end_event;
 
   // Admission
+  logic                              commit_fetch_valid;
+  logic                              commit_fetch_ready;
+  logic               [    PtrW-1:0] commit_fetch_addr;
+  logic               [    PtrW-1:0] table_addr;
   logic                              write_free_valid;
   logic                              write_free_ready;
   abt_free_t                         write_free_req;
@@ -180,6 +184,10 @@ module abt_bufm #(
       .bufm_commit_valid(bufm_commit_valid),
       .bufm_commit_ready(bufm_commit_ready),
       .bufm_commit_desc (bufm_commit_desc),
+      .table_fetch_valid(commit_fetch_valid),
+      .table_fetch_ready(commit_fetch_ready),
+      .table_fetch_addr (commit_fetch_addr),
+      .table_fetch_data (table_read_data),
       .free_valid       (write_free_valid),
       .free_ready       (write_free_ready),
       .free_req         (write_free_req),
@@ -205,9 +213,20 @@ module abt_bufm #(
       .splice_credit   (splice_credit)
   );
 
-  // Frame table, written at commit and read before a frame's beats. The
-  // write cannot wait, so it wins and the lookup retries.
-  assign table_read_ready = !table_write;
+  // Frame table, written at a frame's end, read when the frame is handed on
+  // and again before its beats. The write cannot wait, so it wins, and the
+  // read engine's lookup goes before the commit port's.
+  assign table_read_ready   = !table_write;
+  assign commit_fetch_ready = !table_write && !table_read_valid;
+
+  always_comb begin
+    table_addr = commit_fetch_addr;
+    if (table_write) begin
+      table_addr = table_write_addr;
+    end else if (table_read_valid) begin
+      table_addr = table_read_addr;
+    end
+  end
 
   abt_ram_sp #(
       .Depth       (NumCells),
@@ -215,9 +234,9 @@ module abt_bufm #(
       .HoldReadData(1'b0)
   ) u_table_ram (
       .clk  (clk),
-      .en   (table_write || table_read_valid),
+      .en   (table_write || table_read_valid || commit_fetch_valid),
       .we   (table_write),
-      .addr (table_write ? table_write_addr : table_read_addr),
+      .addr (table_addr),
       .wdata(table_write_data),
       .rdata(table_read_data)
   );

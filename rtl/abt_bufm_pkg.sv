@@ -8,10 +8,14 @@ package abt_bufm_pkg;
     EndNoBuffer = 2'd2
   } abt_bufm_end_e;
 
+  // Frame end as admission sees it. The rest of the descriptor is in the
+  // frame table.
   typedef struct packed {
-    abt_bufm_end_e           kind;
-    logic [abt_pkg::CellW:0] cells;
-    abt_pkg::abt_desc_t      desc;
+    abt_bufm_end_e              kind;
+    logic [abt_pkg::CellW:0]    cells;
+    logic [abt_pkg::CellW-1:0]  head;
+    logic [abt_pkg::CellW-1:0]  tail;
+    logic [abt_pkg::ClassW-1:0] tclass;
   } abt_bufm_end_t;
 
   // Row of the read FIFO with what the beat splitter needs

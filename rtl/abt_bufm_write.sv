@@ -210,10 +210,12 @@ module abt_bufm_write #(
   end
 
   always_comb begin
-    end_valid       = 1'b0;
-    end_event.kind  = EndCommit;
-    end_event.cells = cells_next;
-    end_event.desc  = desc_out;
+    end_valid        = 1'b0;
+    end_event.kind   = EndCommit;
+    end_event.cells  = cells_next;
+    end_event.head   = desc_out.head;
+    end_event.tail   = desc_out.tail;
+    end_event.tclass = desc_out.tclass;
     if (beat && last) begin
       if (!commit) begin
         end_valid      = (cells_next != '0);

@@ -341,8 +341,8 @@ module abt_bufm_formal #(
           ) && (
           (end_entry.kind == EndCommit) || (end_entry.cells != '0)
           ),
-          end_entry.desc.head[PtrW-1:0],
-          end_entry.desc.tail[PtrW-1:0],
+          end_entry.head[PtrW-1:0],
+          end_entry.tail[PtrW-1:0],
           end_entry.cells
       };
       r++;
@@ -356,8 +356,8 @@ module abt_bufm_formal #(
         ) && (
         (u_dut.u_admit.apply_action_q == 2'd0) || (u_dut.u_admit.apply_event_q.cells != '0)
         ),
-        u_dut.u_admit.apply_event_q.desc.head[PtrW-1:0],
-        u_dut.u_admit.apply_event_q.desc.tail[PtrW-1:0],
+        u_dut.u_admit.apply_event_q.head[PtrW-1:0],
+        u_dut.u_admit.apply_event_q.tail[PtrW-1:0],
         u_dut.u_admit.apply_event_q.cells
     };
     r++;
@@ -369,14 +369,14 @@ module abt_bufm_formal #(
     };
     r++;
 
-    // Admitted frames waiting for the next unit
+    // Admitted frames waiting for the next unit, described by the frame table
     for (int k = 0; k < CommitDepth; k++) begin
-      desc = u_dut.u_admit.u_commit_fifo.mem_q[2'(u_dut.u_admit.u_commit_fifo.rd_ptr_q+2'(k))];
+      head = u_dut.u_admit.u_commit_fifo.mem_q[2'(u_dut.u_admit.u_commit_fifo.rd_ptr_q+2'(k))];
       rec[r] = '{
           k < int'(u_dut.u_admit.u_commit_fifo.count_q),
-          desc.head[PtrW-1:0],
-          desc.tail[PtrW-1:0],
-          cells_of(desc.len)
+          head,
+          table_desc[head].tail[PtrW-1:0],
+          cells_of(table_desc[head].len)
       };
       r++;
     end
@@ -720,24 +720,28 @@ module abt_bufm_formal #(
       for (int k = 0; k < EndDepth; k++) begin
         end_check = u_dut.u_admit.u_end_fifo.mem_q[2'(u_dut.u_admit.u_end_fifo.rd_ptr_q+2'(k))];
         if (k < int'(u_dut.u_admit.u_end_fifo.count_q) && end_check.kind == EndCommit) begin
-          `PROOF_CHECK(end_check.cells == abt_cells(end_check.desc.len));
-          `PROOF_CHECK(table_desc[end_check.desc.head[PtrW-1:0]].tail == end_check.desc.tail);
-          `PROOF_CHECK(table_desc[end_check.desc.head[PtrW-1:0]].len == end_check.desc.len);
+          `PROOF_CHECK(end_check.cells == abt_cells(table_desc[end_check.head[PtrW-1:0]].len));
+          `PROOF_CHECK(table_desc[end_check.head[PtrW-1:0]].tail == end_check.tail);
         end
       end
       if (u_dut.u_admit.apply_q && u_dut.u_admit.apply_action_q == 2'd0) begin
         end_check = u_dut.u_admit.apply_event_q;
-        `PROOF_CHECK(end_check.cells == abt_cells(end_check.desc.len));
-        `PROOF_CHECK(table_desc[end_check.desc.head[PtrW-1:0]].tail == end_check.desc.tail);
-        `PROOF_CHECK(table_desc[end_check.desc.head[PtrW-1:0]].len == end_check.desc.len);
+        `PROOF_CHECK(end_check.cells == abt_cells(table_desc[end_check.head[PtrW-1:0]].len));
+        `PROOF_CHECK(table_desc[end_check.head[PtrW-1:0]].tail == end_check.tail);
       end
-      for (int k = 0; k < CommitDepth; k++) begin
-        desc_check = u_dut.u_admit.u_commit_fifo.mem_q[
-            2'(u_dut.u_admit.u_commit_fifo.rd_ptr_q + 2'(k))];
-        if (k < int'(u_dut.u_admit.u_commit_fifo.count_q)) begin
-          `PROOF_CHECK(table_desc[desc_check.head[PtrW-1:0]].tail == desc_check.tail);
-          `PROOF_CHECK(table_desc[desc_check.head[PtrW-1:0]].len == desc_check.len);
-        end
+      if (u_dut.u_admit.fetch_pending_q || u_dut.u_admit.fetched_q) begin
+        `PROOF_CHECK(u_dut.u_admit.commit_head_valid);
+        `PROOF_CHECK(!(u_dut.u_admit.fetch_pending_q && u_dut.u_admit.fetched_q));
+      end
+      if (u_dut.u_admit.fetch_pending_q) begin
+        desc_check = {CellW'(0), u_dut.u_table_ram.rdata};
+        `PROOF_CHECK(desc_check.tail == table_desc[u_dut.u_admit.table_fetch_addr].tail);
+        `PROOF_CHECK(desc_check.len == table_desc[u_dut.u_admit.table_fetch_addr].len);
+      end
+      if (u_dut.u_admit.fetched_q) begin
+        desc_check = bufm_commit_desc;
+        `PROOF_CHECK(desc_check.tail == table_desc[u_dut.u_admit.table_fetch_addr].tail);
+        `PROOF_CHECK(desc_check.len == table_desc[u_dut.u_admit.table_fetch_addr].len);
       end
       if (u_dut.u_read.lookup_q) begin
         desc_check = {CellW'(0), u_dut.u_table_ram.rdata};
