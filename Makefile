@@ -23,9 +23,13 @@ all: ci
 # What CI runs
 ci: lint elab test coverage formal mutants
 
+# Sizes of the layout build, as set by LAYOUT_SIZES=1 in syn/config.mk
+LAYOUT_PARAMS := -GNumCells=512 -GNumSlots=2048 -GNumStreams=16
+
 lint:
 	@mkdir -p $(BUILD)/lint
 	verilator --lint-only -Wall -f rtl/abt_top_lint.f --top-module $(TOP)
+	verilator --lint-only -Wall -f rtl/abt_top_lint.f --top-module $(TOP) $(LAYOUT_PARAMS)
 	slang --quiet -f rtl/abt_top_lint.f --top $(TOP)
 
 # The tests run on coverage builds, so make coverage reads their data and

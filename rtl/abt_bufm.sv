@@ -241,6 +241,13 @@ module abt_bufm #(
       .rdata(table_read_data)
   );
 
+  // A build with fewer cells uses only the low bits of the request's head,
+  // the others are zero
+  if (PtrW < CellW) begin : g_short_head
+    logic unused_head;
+    assign unused_head = ^reader_req_head[CellW-1:PtrW];
+  end
+
   abt_bufm_read #(
       .NumCells(NumCells)
   ) u_read (
@@ -249,7 +256,7 @@ module abt_bufm #(
       .enable            (init_done),
       .reader_req_valid  (reader_req_valid),
       .reader_req_ready  (reader_req_ready),
-      .reader_req_head   (reader_req_head),
+      .reader_req_head   (reader_req_head[PtrW-1:0]),
       .reader_req_discard(reader_req_discard),
       .bufm_rdesc_valid  (bufm_rdesc_valid),
       .bufm_rdesc_ready  (bufm_rdesc_ready),

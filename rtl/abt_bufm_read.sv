@@ -22,10 +22,10 @@ module abt_bufm_read #(
     input logic enable,
 
     // Requests of the reader
-    input  logic             reader_req_valid,
-    output logic             reader_req_ready,
-    input  logic [CellW-1:0] reader_req_head,
-    input  logic             reader_req_discard,
+    input  logic            reader_req_valid,
+    output logic            reader_req_ready,
+    input  logic [PtrW-1:0] reader_req_head,
+    input  logic            reader_req_discard,
 
     // Descriptor of each frame read
     output logic               bufm_rdesc_valid,
@@ -73,7 +73,7 @@ module abt_bufm_read #(
   logic                      req_in_ready;
   logic                      req_valid;
   logic                      req_pop;
-  logic      [    CellW-1:0] req_head;
+  logic      [     PtrW-1:0] req_head;
   logic                      req_discard;
 
   // Lookup and its result
@@ -123,7 +123,7 @@ module abt_bufm_read #(
   // Fill level not used
   // verilator lint_off PINCONNECTEMPTY
   abt_sync_fifo #(
-      .Width(CellW + 1),
+      .Width(PtrW + 1),
       .Depth(ReqFifoDepth)
   ) u_req_fifo (
       .clk      (clk),
@@ -144,7 +144,7 @@ module abt_bufm_read #(
   // Frame table lookup. The stage register must be free when the data
   // arrives, so a lookup waits while the previous one is still in flight.
   assign table_read_valid = req_valid && !lookup_q && (!stage_valid_q || stage_leave);
-  assign table_read_addr  = req_head[PtrW-1:0];
+  assign table_read_addr  = req_head;
   assign req_pop          = table_read_valid && table_read_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -163,7 +163,7 @@ module abt_bufm_read #(
 
   always_ff @(posedge clk) begin
     if (req_pop) begin
-      lookup_head_q    <= req_head[PtrW-1:0];
+      lookup_head_q    <= req_head;
       lookup_discard_q <= req_discard;
     end
     if (lookup_q) begin
