@@ -1,7 +1,8 @@
 // One-port RAM with a registered read and no write mask. Arrays of 4,096
 // bits or less stay in flops. Larger ones are tiled onto the ASAP7 fakeram
 // macros: 256x256 for rows of 256 bits or more, 2048x39 for deep narrow
-// arrays and 256x32 for the rest. A read and a write of the same address in
+// arrays and 256x32 for the rest. A wide array that fits in fewer 2048x39
+// macros goes onto those instead. A read and a write of the same address in
 // one cycle returns the old contents, and read data stay until the next
 // read. A user that takes read data only in the cycle after the read can set
 // HoldReadData to 0, which leaves out the hold register of a macro array.
@@ -21,9 +22,12 @@ module abt_ram_sp #(
 
   localparam int unsigned Bits = Depth * Width;
 
-  // Macro choice
+  // Macro choice. A 4096x256 array takes 14 deep macros instead of 16 wide
+  // ones, and its bank select shrinks from 16 ways to 2.
+  localparam int unsigned WideMacros = ((Depth + 255) / 256) * ((Width + 255) / 256);
+  localparam int unsigned DeepMacros = ((Depth + 2047) / 2048) * ((Width + 38) / 39);
   localparam bit UseFlops = (Bits <= 4096);
-  localparam bit UseWide = !UseFlops && (Width >= 256);
+  localparam bit UseWide = !UseFlops && (Width >= 256) && (WideMacros <= DeepMacros);
   localparam bit UseDeep = !UseFlops && !UseWide && (Depth > 256);
   localparam int unsigned MacroDepth = UseWide ? 256 : (UseDeep ? 2048 : 256);
   localparam int unsigned MacroWidth = UseWide ? 256 : (UseDeep ? 39 : 32);
