@@ -389,7 +389,7 @@ module abt_bufm_formal #(
 
     // Read requests and lookups, described by the frame table
     for (int k = 0; k < 2; k++) begin
-      head = u_dut.u_read.u_req_fifo.mem_q[1'(u_dut.u_read.u_req_fifo.rd_ptr_q+1'(k))][CellW:1];
+      head = u_dut.u_read.u_req_fifo.mem_q[1'(u_dut.u_read.u_req_fifo.rd_ptr_q+1'(k))][PtrW:1];
       rec[r] = '{
           k < int'(u_dut.u_read.u_req_fifo.count_q),
           head,
