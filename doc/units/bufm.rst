@@ -13,7 +13,10 @@ to be discarded. The chain of cells goes back to the free list in one link
 write, whatever its length.
 
 The write port can never stall parse, so every queue on the write side is
-sized for one beat a cycle and asserted never to overflow.
+sized for one beat a cycle and asserted never to overflow. Wide state is
+kept out of flops where a RAM already holds it: a row goes to the data RAM
+straight from the gather registers, and the descriptor of an admitted frame
+is read back from the frame table instead of being queued.
 
 Structure
 ^^^^^^^^^
@@ -22,15 +25,15 @@ Structure
 
    parse_bufm_* --> write port --------------------> data RAM <-------- read engine --> bufm_rdesc_*
                     gather 4 beats/row   row writes  4096 x 256 row reads  lookup,        bufm_beat_*
-                    take cell per 2 rows             (turns)              chain walk,
+                    take cell per 2 rows (first)                          chain walk,
                       |    ^       |                                      row FIFO, beats
-                      |    |       +--> frame table (at commit) ------------^    |
-                      |    |                                                     |
+                      |    |       +--> frame table (at last beat) ---------^    |
+                      |    |                 |                                   |
                       |  prefetch FIFO <-- free list (link RAM) <-- splice       |
                       |    4 cells         head, tail, count          ^          |
-                      v                                               |          |
+                      v                      v descriptor             |          |
                     end FIFO --> admission slot --> commit FIFO --> bufm_commit_*|
-                                 (decide, apply)                      |          |
+                                 (decide, apply)    (head cells)      |          |
                                       |  drop: chain -----------> free arbiter <-+
                                       +<-- class credit <-- splice    ^
                                                                       |
@@ -77,7 +80,8 @@ Ports
      - out
      - Admitted frames in order of their last beats, with ``head`` and
        ``tail`` filled. A four-entry FIFO absorbs short stalls. A committed
-       frame that finds it full is dropped (see Admission).
+       frame that finds it full is dropped (see Admission). At most one
+       frame every three cycles.
    * - ``reader_req_valid/ready/head/discard``
      - in
      - Request for a committed frame by its head cell. A two-entry FIFO
@@ -121,7 +125,8 @@ lane ``(n / 8) % 4`` of that row.
      - Contents
    * - data
      - 4,096 x 256
-     - Frame bytes, 32 per row. Sixteen 256x256 macros.
+     - Frame bytes, 32 per row. Fourteen 2048x39 macros, two banks of seven
+       columns. At 512 cells (the layout build) four 256x256 macros.
    * - cell link
      - 2,048 x 11
      - Next cell of a frame's chain, and of the free list. One 2048x39
@@ -130,6 +135,10 @@ lane ``(n / 8) % 4`` of that row.
      - 2,048 x 139
      - The descriptor less its head, indexed by head cell. Four 2048x39
        macros side by side.
+
+All three RAMs are built without the wrapper's hold register
+(``HoldReadData`` 0), because every user takes the read data in the cycle
+after the read.
 
 The link entry of a chain's last cell is never written by the write port.
 Its value only matters once the cell is the tail of the free list, where the
@@ -142,12 +151,16 @@ with all cells in it, and ``init_done`` rises.
 Write port
 ^^^^^^^^^^
 
-Beats are gathered into a row register, four beats to a row. The fourth beat
-completes the row and goes straight into the row write together with the
-three gathered ones, so the row register holds only three beats. A row is
-also written at a committed last beat, partly filled. An aborted frame does
-not write its last partial row. Whole rows are written because the macros
-have no write mask. Row writes wait in a four-entry FIFO for the data RAM.
+Beats are gathered into four lane registers, one per beat of a row. When a
+row is complete, or at a committed last beat, the row is written in the
+next cycle straight from the lane registers, with its address registered
+beside them. The data RAM gives row writes priority (see Data RAM port), so
+the write never waits. The lane registers need no copy, because the beat
+that follows a row lands in lane 0 at the end of the write cycle. In a
+partly filled last row the lanes past the last beat still hold bytes of an
+earlier row, which the read side never hands out. An aborted frame does not
+write its last partial row. Whole rows are written because the macros have
+no write mask.
 
 A cell is taken from the prefetch FIFO when the first row of that cell is
 written, at beat ``8k + 3`` of the frame for its ``k``-th cell, or at a
@@ -162,12 +175,28 @@ beats are discarded. This cannot happen while the reservations leave the
 in-flight reserve free (see below), and the checker asserts that.
 
 At the last beat the write port pushes one end event into a four-entry FIFO
-for admission: commit, abort or no-buffer, with the head, tail and cell
-count. An aborted frame that took no cell pushes nothing. The push does not
-look at the FIFO's ready, because admission takes every end within a few
-cycles (see Admission). A committed frame also writes its frame-table entry
-in the next cycle, before admission has decided, because a dropped frame's
-entry is never read.
+for admission: commit, abort or no-buffer, with the head, tail, class and
+cell count. An aborted frame that took no cell pushes nothing. The push does
+not look at the FIFO's ready, because admission takes every end within a
+few cycles (see Admission). A committed frame also writes its frame-table
+entry in the next cycle, before admission has decided, because a dropped
+frame's entry is never read.
+
+Data RAM port
+"""""""""""""
+
+The data RAM has one port. A row write takes it whenever one is pending,
+and a row read takes any other cycle. A committed frame has at least eight
+beats, so its rows are written after beats 3, 7, 11 and so on, and after a
+committed last beat. Two writes fall in consecutive cycles only when the
+last beat opens a new row (beat ``4k``), and the next frame's first write
+comes four beats after its first beat. A read therefore waits at most two
+cycles, and then finds the port free for at least three.
+
+For example, a 65-byte frame has nine beats. With its beat 0 at cycle 0 its
+rows are written in cycles 4, 8 and 9, and a frame that follows at once
+writes its first row in cycle 13. With 65-byte frames at full rate both ways
+the port carries 3 writes and 3 reads every 9 cycles.
 
 Free list and prefetch
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -238,6 +267,21 @@ full test uses the FIFO's registered fill level in the decision cycle. The
 push comes one cycle later, and the FIFO cannot fill in between because the
 slot pushes at most every other cycle. Aborts and no-buffer ends never use
 the commit FIFO and are taken whatever its fill.
+
+The commit FIFO holds only the head cells of admitted frames. The
+descriptor of the frame at its front is read from the frame table into one
+output register, and ``bufm_commit_valid`` rises two cycles after the head
+cell reaches the front. The table read goes after the table write and after
+the read engine's lookup, each of which takes the port for at most one cycle
+in two. The port therefore passes at most one frame every three cycles,
+which is well above the rate of frame ends (one every five cycles at most).
+The frame in the output register still counts in the fill level, so the
+full rule is the same as for a FIFO of whole descriptors. After a stall,
+though, four waiting frames drain in 12 cycles instead of 4. When the next
+unit stalls again within that time, a frame can find the FIFO full where a
+FIFO of whole descriptors would have taken it. With a single stall, however
+long, the outcome is the same, because the FIFO is full only in the cycle
+the stall ends.
 
 A frame end therefore waits at the head of the end FIFO only for the slot
 to finish the event before it, one cycle, and for the chain of the frame
@@ -323,8 +367,8 @@ the descriptor goes into a two-entry descriptor FIFO for ``bufm_rdesc`` and
 the frame into a two-entry job FIFO for the row engine.
 
 The row engine takes one job at a time and issues its row reads in order,
-``ceil(len / 32)`` of them, while the row FIFO (four rows) has room counting
-the read in flight. It walks the chain one cell ahead: as soon as a cell is
+``ceil(len / 32)`` of them, while the row FIFO (three rows) has room
+counting the read in flight. It walks the chain one cell ahead: as soon as a cell is
 current, it reads that cell's link. The second row of a cell is issued only
 when the next cell is known or arriving. When the last row read of a frame
 is issued, the chain (head, tail, ``abt_cells(len)``, class) goes to the
@@ -340,6 +384,28 @@ cycles while each lasts four beats, so the beats of a frame follow each
 other with no gap whenever ``bufm_beat_ready`` is high. Bytes past the
 frame's length in its last beat have no defined value.
 
+Row FIFO depth
+""""""""""""""
+
+A row's place in the row FIFO is taken when its read is issued and given
+back when its last beat leaves, at cycle ``t`` say. The engine sees the
+room at ``t + 1`` and issues the next read then, or up to two cycles later
+behind row writes. The row arrives one cycle after its read and can give
+its first beat one cycle after that, so the row issued for the freed place
+is ready between ``t + 3`` and ``t + 5``.
+
+Inside a frame two places would do: while one row gives its four beats
+(``t + 1`` to ``t + 4``), the row for the freed place arrives by ``t + 5``.
+Between frames they do not. A frame's short last row gives its place back
+after one beat, and the next frame must then wait for two of its own rows
+to be held before it starts. With two places the testbench measured 0.857
+beats a cycle out with 65-byte frames at full rate both ways. That is still
+far above 10 Gb/s, but it breaks the architecture's budget of one beat a
+cycle each way. With three places a third row is issued while the frame
+before still has beats to give, and the same test measures 1.000 beats a
+cycle for 60-byte, 65-byte and 9,212-byte frames (``bufm_rate``). The row
+FIFO therefore has three places.
+
 Latencies
 ^^^^^^^^^
 
@@ -352,13 +418,14 @@ Latencies
    * - reset released to ``init_done``
      - ``NumCells`` (2,048)
    * - last beat to ``bufm_commit_valid``, admission slot idle
-     - 3
+     - 5, or 6 when a lookup takes the frame table first (5 to 6 measured
+       in ``bufm_rate``)
    * - last beat to ``bufm_csr_drop_valid``, admission slot idle
      - 2
    * - request handshake to first beat valid, read side idle (measured)
      - 8
    * - the same with 65-byte frames at full rate both ways (measured)
-     - 10 at most
+     - 11 at most
    * - cell taken from the prefetch FIFO, frame's ``k``-th cell
      - beat ``8k + 3``
 
@@ -366,7 +433,7 @@ A reader that must start a frame on its port without a gap inside it needs
 no lead of its own beyond waiting for the first beat: once
 ``bufm_beat_valid`` is high for a frame, every following beat of that frame
 is valid in the next cycle. A reader that wants the first beat at a given
-cycle must request the frame at least 10 cycles ahead when nothing is
+cycle must request the frame at least 11 cycles ahead when nothing is
 queued before it, plus the remaining beats of any frame still in the read
 engine.
 
@@ -400,9 +467,11 @@ Where requests meet
    * - Requests
      - Outcome
    * - Row write and row read on the data RAM
-     - They take turns while both wait. A side alone gets every cycle.
-   * - Commit write and lookup on the frame table
-     - The write goes, the lookup retries next cycle.
+     - The write goes, the read retries next cycle. A read waits at most
+       two cycles.
+   * - Table write, lookup and commit-port read on the frame table
+     - The write goes first, then the lookup, then the commit-port read.
+       The others retry next cycle.
    * - Splice while a prefetch is in flight
      - The prefetch reads ``link[head]`` with at least two cells in the
        list, and the splice writes ``link[tail]`` in a later cycle. The two
@@ -430,8 +499,67 @@ Where requests meet
    * - Splice and take in one cycle
      - ``bufm_csr_free_cells`` adds the chain and subtracts the cell.
    * - Request for a frame whose commit is still being written
-     - Cannot happen: a frame is handed on three cycles after its last
-       beat, and its table entry is written in the first of them.
+     - Cannot happen: a frame is handed on at least five cycles after its
+       last beat, and its table entry is written in the first of them.
+
+Synthesis
+^^^^^^^^^
+
+The unit alone was synthesized onto ASAP7 and timed at the slow corner with
+``bash syn/run_synth.sh abt_bufm`` (full size) and
+``bash syn/run_synth.sh abt_bufm LAYOUT_SIZES=1`` (512 cells), at 2.778 ns
+before placement.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 34 20
+
+   * - Build
+     - Cells
+     - Macros
+     - Worst slack
+   * - full size, 2,048 cells
+     - 19,495
+     - 19 fakeram7_2048x39 (14 data, 1 link, 4 table)
+     - +1,272.9 ps
+   * - layout build, 512 cells
+     - 20,188
+     - 4 fakeram7_256x256 (data), 5 fakeram7_2048x39
+     - +1,311.6 ps
+
+Total negative slack is 0 in both. The layout build is the larger of the
+two because its data RAM is four 256x256 banks behind a four-way select,
+where the full-size one is two banks of 2048x39 columns. With
+``SYNTH_HIERARCHICAL=1`` the layout build splits into admission (about
+7,200 cells, most of them the class counters and their headroom
+registers), the beat side of the read engine (about 4,900, most of them
+the three-row FIFO), the rest of the read engine (about 3,200), the data
+RAM's bank select (about 2,000) and the write port, free list and arbiter
+(about 3,600).
+
+The cells went as follows. Before
+these changes the unit had 41,322 cells and 21 macros at full size, and
+33,618 cells and 9 macros in the layout build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Removed
+     - How
+   * - write port's row FIFO, 4 x 268 bits
+     - rows written from the lane registers, row writes first at the data
+       RAM
+   * - one of the four rows of the read row FIFO
+     - three rows keep one beat a cycle (see Row FIFO depth)
+   * - descriptor fields in the end FIFO, the admission slot and the commit
+       FIFO, nine entries of about 130 bits
+     - read back from the frame table when the frame is handed on
+   * - hold registers of the data RAM and the frame table, 256 and 139
+       bits
+     - ``HoldReadData`` 0, every read is taken in the next cycle
+   * - 16-way bank select of the full-size data RAM
+     - 2048x39 columns, two banks
 
 Verification
 ^^^^^^^^^^^^
@@ -482,8 +610,8 @@ list, prefetch FIFO, or the chain of a frame) and asserts that each move
 takes a cell from where it is: a prefetch from the list and never its tail,
 a take from the prefetch FIFO, a splice of a whole chain with its exact cell
 count. It also asserts that the design's list count, prefetch count and
-``bufm_csr_free_cells`` equal the cells in those places, that the write side
-FIFOs never overflow, that admission takes every frame end within 16 cycles,
+``bufm_csr_free_cells`` equal the cells in those places, that a row write
+never waits and the write side FIFOs never overflow, that admission takes every frame end within 16 cycles,
 that the outputs hold still while stalled, that a frame has no gap once
 started, that charged cells stay within the buffer less the reserve, and
 that the write port never runs out of cells while the reservations are
@@ -522,12 +650,12 @@ most 9,212 bytes, and hands back only frames it holds, each once.
    * - ``bmc``
      - ``make formal``
      - Pass, bounded, depth 24 (the free list is built in the first 16
-       cycles, so about 8 cycles of traffic). 162 s of CPU time.
+       cycles, so about 8 cycles of traffic). 141 s of CPU time.
    * - ``cover``
      - ``make formal``
-     - All five cover points reached by cycle 25: a drop, a splice of a
+     - All five cover points reached by cycle 26: a drop, a splice of a
        dropped and of a credited chain, a splice while a prefetch is in
-       flight, and a second cell taken by a frame. 74 s.
+       flight, and a second cell taken by a frame. 69 s.
    * - ``bmc30``
      - ``make formal-long``
      - Pass, bounded, depth 30 (about 14 cycles of traffic). 1,231 s of
