@@ -658,14 +658,15 @@ most 9,212 bytes, and hands back only frames it holds, each once.
        flight, and a second cell taken by a frame. 69 s.
    * - ``bmc30``
      - ``make formal-long``
-     - Pass, bounded, depth 30 (about 14 cycles of traffic). 1,231 s of
+     - Pass, bounded, depth 30 (about 14 cycles of traffic). 431 s of
        CPU time.
    * - ``pdr``
      - ``make formal-long``
-     - Undecided. abc pdr ran 81 minutes on a machine shared with other
-       jobs (18 minutes of CPU time) and reached frame 18 with neither a
-       proof nor a counterexample. ``make formal-long`` gives it 45
-       minutes and reports a time-out as a failure.
+     - Undecided, and not run again on this version of the unit. abc pdr
+       ran 81 minutes on a machine shared with other jobs (18 minutes of
+       CPU time) and reached frame 18 with neither a proof nor a
+       counterexample. ``make formal-long`` gives it 45 minutes and
+       reports a time-out as a failure.
 
 Times are CPU time, measured on a machine shared with other jobs.
 ``bmc30`` and ``pdr`` are left out of ``make formal`` because they take
