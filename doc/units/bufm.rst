@@ -368,8 +368,8 @@ the frame into a two-entry job FIFO for the row engine.
 
 The row engine takes one job at a time and issues its row reads in order,
 ``ceil(len / 32)`` of them, while the row FIFO (three rows) has room
-counting the read in flight. It walks the chain one cell ahead: as soon as a cell is
-current, it reads that cell's link. The second row of a cell is issued only
+counting the read in flight. It walks the chain one cell ahead: as soon as
+a cell is current, it reads that cell's link. The second row of a cell is issued only
 when the next cell is known or arriving. When the last row read of a frame
 is issued, the chain (head, tail, ``abt_cells(len)``, class) goes to the
 arbiter, and the next job starts in the same cycle. A freed cell is
@@ -398,8 +398,9 @@ Inside a frame two places would do: while one row gives its four beats
 (``t + 1`` to ``t + 4``), the row for the freed place arrives by ``t + 5``.
 Between frames they do not. A frame's short last row gives its place back
 after one beat, and the next frame must then wait for two of its own rows
-to be held before it starts. With two places the testbench measured 0.857
-beats a cycle out with 65-byte frames at full rate both ways. That is still
+to be held before it starts. ``bufm_rate`` run on a build with two places
+measured 0.857 beats a cycle out with 65-byte frames at full rate both
+ways. That is still
 far above 10 Gb/s, but it breaks the architecture's budget of one beat a
 cycle each way. With three places a third row is issued while the frame
 before still has beats to give, and the same test measures 1.000 beats a
@@ -418,8 +419,7 @@ Latencies
    * - reset released to ``init_done``
      - ``NumCells`` (2,048)
    * - last beat to ``bufm_commit_valid``, admission slot idle
-     - 5, or 6 when a lookup takes the frame table first (5 to 6 measured
-       in ``bufm_rate``)
+     - 5, or 6 when a lookup takes the frame table first
    * - last beat to ``bufm_csr_drop_valid``, admission slot idle
      - 2
    * - request handshake to first beat valid, read side idle (measured)
@@ -537,9 +537,9 @@ the three-row FIFO), the rest of the read engine (about 3,200), the data
 RAM's bank select (about 2,000) and the write port, free list and arbiter
 (about 3,600).
 
-The cells went as follows. Before
-these changes the unit had 41,322 cells and 21 macros at full size, and
-33,618 cells and 9 macros in the layout build.
+With rows and descriptors in flops the unit had 41,322 cells and 21 macros
+at full size, and 33,618 cells and 9 macros in the layout build. The table
+lists what was taken out.
 
 .. list-table::
    :header-rows: 1
