@@ -611,7 +611,8 @@ takes a cell from where it is: a prefetch from the list and never its tail,
 a take from the prefetch FIFO, a splice of a whole chain with its exact cell
 count. It also asserts that the design's list count, prefetch count and
 ``bufm_csr_free_cells`` equal the cells in those places, that a row write
-never waits and the write side FIFOs never overflow, that admission takes every frame end within 16 cycles,
+never waits and a row read waits at most two cycles, that the write side
+FIFOs never overflow, that admission takes every frame end within 16 cycles,
 that the outputs hold still while stalled, that a frame has no gap once
 started, that charged cells stay within the buffer less the reserve, and
 that the write port never runs out of cells while the reservations are

@@ -53,6 +53,8 @@ module abt_bufm_checker #(
     input logic link_load,
     input logic row_write,
     input logic row_write_ready,
+    input logic row_read_valid,
+    input logic row_read_ready,
     input logic end_valid,
     input logic end_ready,
 
@@ -220,6 +222,22 @@ module abt_bufm_checker #(
   a_write_row_granted :
   assert property (@(posedge clk) disable iff (!rst_n) row_write |-> row_write_ready);
 
+  // Row writes come at most two in a row, so a row read never waits longer
+  int unsigned read_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_wait_q <= 0;
+    end else if (row_read_valid && !row_read_ready) begin
+      read_wait_q <= read_wait_q + 1;
+    end else begin
+      read_wait_q <= 0;
+    end
+  end
+
+  a_row_read_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) read_wait_q <= 2);
+
   a_end_fifo :
   assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> end_ready);
 
@@ -373,6 +391,8 @@ bind abt_bufm abt_bufm_checker #(
     .link_load          (u_write.take && (u_write.cells != '0)),
     .row_write          (u_write.row_valid),
     .row_write_ready    (u_write.row_ready),
+    .row_read_valid     (row_read_valid),
+    .row_read_ready     (row_read_ready),
     .end_valid          (end_valid),
     .end_ready          (end_ready),
     .end_head_valid     (u_admit.end_fifo_valid),
