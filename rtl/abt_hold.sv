@@ -52,9 +52,6 @@ module abt_hold
   localparam int unsigned InfoW = TimeW + 2 * CellW + LenW + ClassW + $bits(abt_flags_t) - CellW;
   localparam int unsigned SorterCountW = $clog2(NumSorterEntries + 1);
   localparam int unsigned FreeDepth = 4;
-  localparam int unsigned EpochW = 3;
-
-  typedef logic [EpochW-1:0] epoch_t;
 
   // Egress lead time in ns: half a slot
   localparam logic [KeyW-1:0] LeadNs = KeyW'(SlotWidthNs / 2);
@@ -94,7 +91,8 @@ module abt_hold
   logic                  admit_past;
   logic                  admit_stale;
   logic                  admit_stale_next;
-  epoch_t                list_epoch;
+  logic                  list_turn;
+  logic                  list_judge_block;
   logic                  info_valid;
   logic                  info_ready;
   logic      [ PtrW-1:0] info_cell;
@@ -107,8 +105,7 @@ module abt_hold
   abt_hold_admit #(
       .NumCells(NumCells),
       .KeyW    (KeyW),
-      .InfoW   (InfoW),
-      .EpochW  (EpochW)
+      .InfoW   (InfoW)
   ) u_admit (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -128,7 +125,8 @@ module abt_hold
       .admit_past        (admit_past),
       .admit_stale       (admit_stale),
       .admit_stale_next  (admit_stale_next),
-      .list_epoch        (list_epoch),
+      .list_turn         (list_turn),
+      .list_judge_block  (list_judge_block),
       .info_valid        (info_valid),
       .info_ready        (info_ready),
       .info_cell         (info_cell),
@@ -150,6 +148,7 @@ module abt_hold
   logic      [        KeyW-1:0] sorter_head_key;
   logic      [        PtrW-1:0] sorter_head_cell;
   logic                         list_force_due;
+  logic                         list_hold_head;
   logic                         list_walk_active;
   logic      [        AbsW-1:0] list_walk_slot;
   logic                         overflow_valid;
@@ -163,8 +162,7 @@ module abt_hold
   abt_hold_list #(
       .NumSlots(NumSlots),
       .NumCells(NumCells),
-      .KeyW    (KeyW),
-      .EpochW  (EpochW)
+      .KeyW    (KeyW)
   ) u_list (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -174,7 +172,8 @@ module abt_hold
       .time_slot          (time_slot),
       .time_giant_step    (giant_step_q),
       .time_turn_step     (turn_step_q),
-      .list_epoch         (list_epoch),
+      .list_turn          (list_turn),
+      .list_judge_block   (list_judge_block),
       .admit_valid        (admit_valid),
       .admit_ready        (admit_ready),
       .admit_key          (admit_key),
@@ -189,6 +188,7 @@ module abt_hold
       .sorter_has_room    (sorter_has_room),
       .sorter_empty       (sorter_count == '0),
       .list_force_due     (list_force_due),
+      .list_hold_head     (list_hold_head),
       .list_walk_active   (list_walk_active),
       .list_walk_slot     (list_walk_slot),
       .fetch_valid        (fetch_valid),
@@ -235,6 +235,7 @@ module abt_hold
       .sorter_pop       (sorter_pop),
       .time_due_key     (due_key_q),
       .list_force_due   (list_force_due),
+      .list_hold_head   (list_hold_head),
       .list_walk_active (list_walk_active),
       .list_walk_slot   (list_walk_slot),
       .admit_info_valid (info_valid),

@@ -10,7 +10,6 @@ module abt_hold_admit
     parameter int unsigned NumCells = Cells,
     parameter int unsigned KeyW = 22,
     parameter int unsigned InfoW = 111,
-    parameter int unsigned EpochW = 3,
     localparam int unsigned PtrW = $clog2(NumCells)
 ) (
     input logic          clk,
@@ -39,8 +38,9 @@ module abt_hold_admit
     output logic                 admit_stale,
     output logic                 admit_stale_next,
 
-    // Turn steps seen by the list engine
-    input logic [EpochW-1:0] list_epoch,
+    // Turn steps taken up by the list engine
+    input logic list_turn,
+    input logic list_judge_block,
 
     // Frame fields for release
     output logic             info_valid,
@@ -77,8 +77,6 @@ module abt_hold_admit
     logic [79:0] boundary;
     logic [79:0] retire_time;
   } floor_t;
-
-  typedef logic [EpochW-1:0] epoch_t;
 
   localparam int unsigned InDepth = 2;
   localparam int unsigned CalcCycles = 7;
@@ -190,10 +188,11 @@ module abt_hold_admit
   logic                   p_past_q;
   logic                   p_leave;
 
-  // Step epoch of the late test
-  epoch_t      [     1:0] epoch_delay_q;
-  epoch_t                 h_epoch_q;
-  epoch_t                 p_epoch_q;
+  // Judged before the last turn step
+  logic                   h_stale_q;
+  logic                   p_stale_q;
+  logic                   h_stale;
+  logic                   p_stale;
 
   abt_sync_fifo #(
       .Width($bits(abt_desc_t)),
@@ -215,7 +214,7 @@ module abt_hold_admit
   // Pipeline control
   assign p_leave = p_valid_q && (p_admit_q ? admit_ready : drop_ready);
   assign h_move = h_valid_q && !p_valid_q && (!h_admit || info_ready);
-  assign advance_back = !h_valid_q || h_move;
+  assign advance_back = (!h_valid_q || h_move) && !list_judge_block;
   assign c_to_d        = c_valid_q && advance_back && !d_valid_q &&
                          !apply_now && !retire_now && (early_wait_q == 0);
   assign advance_front = enable && (!c_valid_q || c_to_d);
@@ -340,6 +339,9 @@ module abt_hold_admit
       .sum     (s_sum)
   );
 
+  // While a turn step waits to be taken up, no frame enters H, so no frame
+  // is judged against time after a step that the list engine has not seen.
+  // H still drains into the pend register.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       e_valid_q <= 1'b0;
@@ -351,6 +353,8 @@ module abt_hold_admit
       f_valid_q <= e_valid_q;
       g_valid_q <= f_valid_q;
       h_valid_q <= g_valid_q;
+    end else if (h_move) begin
+      h_valid_q <= 1'b0;
     end
   end
 
@@ -432,18 +436,21 @@ module abt_hold_admit
       .sum     (early_time)
   );
 
-  // A frame entering H was judged against schedule time of three cycles
-  // before, so it takes the epoch of two cycles before. A frame of an older
-  // epoch was judged before the last forward step of a turn or more.
+  // Stale marks. A frame entering H was judged against schedule time of
+  // three cycles before. The list engine blocks entry from the cycle after a
+  // turn step until two cycles after it takes the step up, so a frame enters
+  // H current and turns stale only while it waits in H or the pend register.
+  // The mark is a sticky bit, so any number of further steps keeps it.
+  assign h_stale = h_stale_q | list_turn;
+  assign p_stale = p_stale_q | list_turn;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      epoch_delay_q <= '0;
-      h_epoch_q     <= '0;
+      h_stale_q <= 1'b0;
+    end else if (advance_back) begin
+      h_stale_q <= 1'b0;
     end else begin
-      epoch_delay_q <= {epoch_delay_q[0], list_epoch};
-      if (advance_back) begin
-        h_epoch_q <= epoch_delay_q[1];
-      end
+      h_stale_q <= h_stale;
     end
   end
 
@@ -454,17 +461,20 @@ module abt_hold_admit
       p_admit_q  <= 1'b0;
       p_reason_q <= DropLate;
       p_past_q   <= 1'b0;
-      p_epoch_q  <= '0;
+      p_stale_q  <= 1'b0;
     end else begin
       if (p_leave) begin
         p_valid_q <= 1'b0;
+        p_stale_q <= 1'b0;
+      end else begin
+        p_stale_q <= p_stale;
       end
       if (h_move) begin
         p_valid_q  <= 1'b1;
         p_admit_q  <= h_admit;
         p_reason_q <= h_early ? DropTooEarly : DropLate;
         p_past_q   <= h_past;
-        p_epoch_q  <= h_epoch_q;
+        p_stale_q  <= h_stale;
       end
     end
   end
@@ -486,8 +496,8 @@ module abt_hold_admit
   assign admit_key = p_key_q;
   assign admit_head = PtrW'(p_frame_q.head);
   assign admit_past = p_past_q;
-  assign admit_stale = p_epoch_q != list_epoch;
-  assign admit_stale_next = h_valid_q && h_admit && (h_epoch_q != list_epoch);
+  assign admit_stale = p_stale;
+  assign admit_stale_next = h_valid_q && h_admit && h_stale;
   assign admit_free = '{
           head: p_frame_q.head,
           tail: p_frame_q.tail,

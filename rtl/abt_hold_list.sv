@@ -6,13 +6,13 @@
 // schedule time, walks skipped slots after a forward step, and sweeps the
 // whole wheel when it falls a full turn behind. Frames that arrive during a
 // sweep are queued in arrival order and admitted once the sweep is done.
+// Forward steps of a turn or more are taken up one at a time.
 module abt_hold_list
   import abt_pkg::*;
 #(
     parameter int unsigned NumSlots = 2048,
     parameter int unsigned NumCells = Cells,
     parameter int unsigned KeyW = 22,
-    parameter int unsigned EpochW = 3,
     localparam int unsigned SlotW = $clog2(NumSlots),
     localparam int unsigned AbsW = SlotW + 3,
     localparam int unsigned TurnW = AbsW - SlotW,
@@ -29,8 +29,9 @@ module abt_hold_list
     input logic            time_giant_step,
     input logic            time_turn_step,
 
-    // Turn steps, as a count
-    output logic [EpochW-1:0] list_epoch,
+    // Turn steps taken up, and admission held off while one waits
+    output logic list_turn,
+    output logic list_judge_block,
 
     // Admission request, one frame held until its operation ends
     input  logic                 admit_valid,
@@ -51,6 +52,7 @@ module abt_hold_list
 
     // Release stage
     output logic            list_force_due,
+    output logic            list_hold_head,
     output logic            list_walk_active,
     output logic [AbsW-1:0] list_walk_slot,
 
@@ -90,8 +92,6 @@ module abt_hold_list
     logic            stale;
   } queued_t;
 
-  typedef logic [EpochW-1:0] epoch_t;
-
   typedef enum logic [2:0] {
     OpInit,
     OpIdle,
@@ -119,13 +119,14 @@ module abt_hold_list
   logic        [          1:0] flush_delay_q;
   logic        [      SlotW:0] flush_left_q;
   logic        [     AbsW-1:0] restart_slot_q;
-  epoch_t                      epoch_q;
+  logic                        turn_pending_q;
+  logic                        turn_taken_q;
+  logic                        turn_settle_q;
   queued_t                     queue_first_q;
   logic        [     PtrW-1:0] queue_tail_q;
   logic        [       PtrW:0] queue_count_q;
   logic                        queue_fetch_q;
   abt_free_t                   drop_free_q;
-  logic                        giant_q;
   logic                        sweep_giant_q;
   logic                        drain_q;
   logic        [          3:0] walk_left_q;
@@ -180,6 +181,13 @@ module abt_hold_list
   logic        [     PtrW-1:0] walk_cell;
   logic        [SlotShift-1:0] walk_offset;
   logic                        flush_trigger;
+  logic                        stale_waiting;
+  logic                        turn_busy;
+  logic                        take_now;
+  logic                        take_pending;
+  logic                        take_up;
+  logic                        take_giant;
+  logic                        turn_defer;
 
   // Distances on the absolute slot number, modulo eight turns
   assign lag = time_slot + AbsW'(1) - load_slot_q;
@@ -193,8 +201,25 @@ module abt_hold_list
   assign admit_slot = op_key_q[KeyW-1:SlotShift];
   assign admit_distance = admit_slot - load_slot_q;
   assign admit_direct = admit_distance[AbsW-1];
+
+  // Turn steps. A step of a turn or more leaves every frame judged before it
+  // due. It is taken up at once when no earlier one is still being handled,
+  // and otherwise waits, merged with any later ones, until the sweep, its
+  // queue, the drain and the sorter are empty and no stale frame is left in
+  // admission. While it waits every frame in the unit is due, so release
+  // skips the due test, and no frame is judged. A step that waited is taken
+  // up as a giant one, because the steps merged into it may add up to any
+  // number of turns.
+  assign stale_waiting = admit_stale_next || (admit_valid && admit_stale);
+  assign turn_busy = flush_q || (queue_count_q != 0) || drain_q || stale_waiting;
+  assign take_now = init_done_q && time_turn_step && !turn_pending_q && !turn_busy;
+  assign take_pending = turn_pending_q && !turn_busy && sorter_empty;
+  assign take_up = take_now || take_pending;
+  assign take_giant = take_pending || time_giant_step;
+  assign turn_defer = init_done_q && time_turn_step && !take_up;
   assign flush_trigger        = init_done_q && !flush_q && (queue_count_q == 0) &&
-                                (time_giant_step || lag_turn);
+                                ((take_up && take_giant) ||
+                                 (lag_turn && !turn_pending_q && !turn_defer));
 
   assign new_frame = '{head: admit_head, key: admit_key, past: admit_past, stale: admit_stale};
   assign queue_ready = (queue_count_q != 0) && !queue_fetch_q;
@@ -206,7 +231,7 @@ module abt_hold_list
   // already passed. While it waits, a frame that seems to lie behind it is a
   // whole number of turns ahead and waits too.
   assign queue_open = flush_q || (queue_count_q != 0);
-  assign loader_frozen = drain_q || (queue_count_q != 0);
+  assign loader_frozen = drain_q || (queue_count_q != 0) || turn_pending_q;
 
   // A frame judged before the step that started the sweep goes ahead of the
   // sweep when its slot is in range, so that the sweep walks it in order.
@@ -400,13 +425,14 @@ module abt_hold_list
       flush_delay_q   <= '0;
       flush_left_q    <= '0;
       restart_slot_q  <= '0;
-      epoch_q         <= '0;
+      turn_pending_q  <= 1'b0;
+      turn_taken_q    <= 1'b0;
+      turn_settle_q   <= 1'b0;
       queue_first_q   <= '0;
       queue_tail_q    <= '0;
       queue_count_q   <= '0;
       queue_fetch_q   <= 1'b0;
       drop_free_q     <= '0;
-      giant_q         <= 1'b0;
       sweep_giant_q   <= 1'b0;
       drain_q         <= 1'b0;
       walk_left_q     <= '0;
@@ -415,17 +441,17 @@ module abt_hold_list
       walk_offset_q   <= '0;
       walk_slot_q     <= '0;
     end else begin
+      // Turn steps
+      turn_taken_q  <= take_up;
+      turn_settle_q <= turn_taken_q;
+      if (take_up) begin
+        turn_pending_q <= 1'b0;
+      end else if (turn_defer) begin
+        turn_pending_q <= 1'b1;
+      end
+
       // Flush and drain state. The restart slot is the earliest slot that a
-      // frame judged after the trigger can have. A giant step that comes
-      // during a sweep is kept for the next one. The epoch counts turn
-      // steps, so that a frame judged before two close steps still looks
-      // judged before the second one.
-      if (init_done_q && time_turn_step) begin
-        epoch_q <= epoch_q + 1'b1;
-      end
-      if (init_done_q && time_giant_step) begin
-        giant_q <= 1'b1;
-      end
+      // frame judged after the trigger can have.
       if (flush_delay_q != 0) begin
         flush_delay_q <= flush_delay_q - 2'd1;
       end
@@ -435,8 +461,7 @@ module abt_hold_list
         flush_delay_q   <= 2'd3;
         flush_left_q    <= (SlotW + 1)'(NumSlots);
         restart_slot_q  <= time_slot - AbsW'(cfg_late_tolerance >> SlotShift) - AbsW'(2);
-        sweep_giant_q   <= giant_q || time_giant_step;
-        giant_q         <= 1'b0;
+        sweep_giant_q   <= take_up && take_giant;
       end
       if (drain_q && sorter_empty && (queue_count_q == 0) && !admit_stale_next &&
           !(admit_valid && admit_stale) && (op_q == OpIdle)) begin
@@ -495,7 +520,7 @@ module abt_hold_list
             if (!grant_append) begin
               op_q        <= OpAdmit;
               op_replay_q <= 1'b0;
-              op_drain_q  <= admit_stale && !stale_ahead;
+              op_drain_q  <= admit_stale && !stale_ahead && !new_listable;
               op_key_q    <= admit_key;
               op_head_q   <= admit_head;
               op_past_q   <= admit_past;
@@ -538,7 +563,7 @@ module abt_hold_list
               flush_left_q <= flush_left_q - 1'b1;
               if (flush_left_q == (SlotW + 1)'(1)) begin
                 flush_q <= 1'b0;
-                drain_q <= drain_q || sweep_giant_q || giant_q || (init_done_q && time_giant_step);
+                drain_q <= drain_q || sweep_giant_q;
                 load_slot_q <= restart_slot_q;
               end else begin
                 load_slot_q <= load_slot_q + 1'b1;
@@ -558,16 +583,21 @@ module abt_hold_list
   // After a step of two turns or more every frame held before it is due,
   // and its key may alias into the future, so the sweep and the drain
   // release without the due test.
-  assign init_done        = init_done_q;
-  assign list_epoch       = epoch_q;
-  assign admit_ready      = grant_append || (admit_done && !op_replay_q);
-  assign list_force_due   = drain_q || (flush_q && sweep_giant_q);
+  assign init_done = init_done_q;
+  assign list_turn = turn_taken_q;
+  assign list_judge_block = turn_pending_q || turn_taken_q || turn_settle_q;
+  assign admit_ready = grant_append || (admit_done && !op_replay_q);
+  assign list_force_due = drain_q || (flush_q && sweep_giant_q) || turn_pending_q;
   assign list_walk_active = (op_q == OpWalk) && (walk_left_q != 0);
-  assign list_walk_slot   = walk_slot_q;
-  assign fetch_valid      = (op_q == OpFetch);
-  assign fetch_cell       = op_head_q;
-  assign overflow_valid   = (admit_overflow && !op_replay_q) || (op_q == OpDrop);
-  assign overflow_free    = (op_q == OpDrop) ? drop_free_q : admit_free;
-  assign late_release     = admit_done && !admit_overflow && op_past_q;
+  // Stale frames of the queue go straight into the sorter, and the head
+  // waits until they are all in, so they leave in S order among themselves
+  assign list_hold_head   = !flush_q && sorter_has_room &&
+      (((op_q == OpAdmit) && op_drain_q) || ((queue_count_q != 0) && queue_first_q.stale));
+  assign list_walk_slot = walk_slot_q;
+  assign fetch_valid = (op_q == OpFetch);
+  assign fetch_cell = op_head_q;
+  assign overflow_valid = (admit_overflow && !op_replay_q) || (op_q == OpDrop);
+  assign overflow_free = (op_q == OpDrop) ? drop_free_q : admit_free;
+  assign late_release = admit_done && !admit_overflow && op_past_q;
 
 endmodule

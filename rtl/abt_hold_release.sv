@@ -25,6 +25,7 @@ module abt_hold_release
     // Timing
     input logic [KeyW-1:0] time_due_key,
     input logic            list_force_due,
+    input logic            list_hold_head,
     input logic            list_walk_active,
     input logic [AbsW-1:0] list_walk_slot,
 
@@ -88,7 +89,7 @@ module abt_hold_release
   assign head_clear_of_walk = !list_walk_active | walk_difference[AbsW-1];
   assign out_room = (out_count + OutCountW'(read_valid_q1)) < OutCountW'(OutDepth);
   assign sorter_pop = enable & sorter_head_valid & head_due & head_clear_of_walk & out_room &
-      !admit_info_valid & !list_fetch_valid;
+      !list_hold_head & !admit_info_valid & !list_fetch_valid;
 
   // Info RAM. A list engine read goes first, then the admission write, and
   // the head waits, which keeps the due test out of the admission

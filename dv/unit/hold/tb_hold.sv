@@ -222,14 +222,30 @@ module tb_hold;
   // ---------------------------------------------------------------------
   logic [79:0] forward_request;
   logic [79:0] backward_request;
+  logic [79:0] train_size;
+  int          train_left;
+  int          train_gap;
+  int          train_wait;
 
+  // A train of forward steps, train_gap idle cycles apart (0: back to back)
   always @(posedge clk) begin
+    logic [79:0] forward_size;
+    forward_size = forward_request;
+    if (forward_size == 0 && train_left != 0) begin
+      if (train_wait == 0) begin
+        forward_size = train_size;
+        train_left--;
+        train_wait = train_gap;
+      end else begin
+        train_wait--;
+      end
+    end
     step.valid <= 1'b0;
     step.size  <= '0;
-    if (forward_request != 0) begin
-      sched_time <= sched_time + Increment + forward_request;
+    if (forward_size != 0) begin
+      sched_time <= sched_time + Increment + forward_size;
       step.valid <= 1'b1;
-      step.size  <= forward_request;
+      step.size  <= forward_size;
       foreach (frames[h]) frames[h].stepped = 1'b1;
       step_cycle = cycle;
       forward_request <= '0;
@@ -255,6 +271,16 @@ module tb_hold;
   task automatic forward_step(longint unsigned ns, int clear = 40);
     repeat (clear) @(posedge clk);
     forward_request = ns80(ns);
+    @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  task automatic forward_train(longint unsigned ns, int count, int gap);
+    train_size = ns80(ns);
+    train_gap  = gap;
+    train_wait = 0;
+    train_left = count;
+    while (train_left != 0) @(posedge clk);
     @(posedge clk);
     @(posedge clk);
   endtask
@@ -803,6 +829,99 @@ module tb_hold;
     end
   endtask
 
+  // Many forward steps of a turn or more while frames wait in admission.
+  // Frame A is judged before the first step and waits in the pend register
+  // behind a walk stalled on a full sorter. Frame B is judged after the first
+  // step, or before it when all steps come together. Any number of steps must
+  // leave both marked as judged before a step, and every frame must leave in
+  // S order once egate takes frames again.
+  task automatic test_turn_steps(int count, int gap, bit together);
+    longint unsigned slot_ns;
+    longint unsigned first_slot;
+    longint unsigned turn_and_half;
+    int              guard;
+    cfg.slot_limit = 4'd8;
+    ready_percent  = 0;
+    turn_and_half  = 64'(NumSlots) * 384;
+
+    // Three slots of eight frames, from the start of a slot
+    while ((sched_time >> 16) % 256 > 40) @(posedge clk);
+    first_slot = 64'(sched_time >> 24) + 3;
+    for (int k = 0; k < 3; k++) begin
+      for (int i = 0; i < 8; i++) begin
+        slot_ns = (first_slot + 64'(k)) * 256 + 20 + 25 * i;
+        send_release(ns80(slot_ns));
+      end
+    end
+
+    // The walk of the third slot stalls on the full sorter
+    while (64'(sched_time >> 24) < first_slot + 1) @(posedge clk);
+    idle(30);
+
+    send(100000);
+    idle(14);
+    if (together) begin
+      send(90000);
+      idle(14);
+      forward_train(turn_and_half, count, gap);
+    end else begin
+      forward_train(turn_and_half, 1, 0);
+      idle(2);
+      send(90000);
+      idle((gap > 14) ? gap : 14);
+      forward_train(turn_and_half, count - 1, gap);
+    end
+    idle(40);
+    ready_percent = 100;
+
+    guard = 0;
+    while (frames.size() != 0 && guard < 60000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (frames.size() != 0) begin
+      $display("ERROR: %0d turn steps expected every frame gone within 60000 cycles seen %0d held",
+               count, frames.size());
+      errors++;
+      $finish;
+    end
+
+    // A step that waited gets a sweep of its own, then admission is normal
+    idle(20000);
+    test_random(100);
+  endtask
+
+  // Two forward steps of 1.5 turns, the second during the sweep of the
+  // first. The frames judged between them are queued in the sweep, except
+  // X and Y, whose S lies more than a turn past the restart slot, so they
+  // wait in admission across the second step. All of them must leave in S
+  // order. max_hold is near its limit to give X and Y that S.
+  task automatic test_turn_steps_order();
+    longint unsigned turn_and_half;
+    turn_and_half      = 64'(NumSlots) * 384;
+    cfg.slot_limit     = 4'd8;
+    cfg.late_tolerance = 20000;
+    cfg.max_hold       = 503000;
+    step_window        = 40000;
+
+    for (int i = 0; i < 40; i++) begin
+      send(longint'($urandom_range(100000, 2000)));
+      idle(3);
+    end
+    forward_step(turn_and_half);
+    for (int i = 0; i < 200; i++) begin
+      send(longint'($urandom_range(400000, 2000)));
+      idle(14);
+    end
+    send(501500);
+    send(500500);
+    forward_step(turn_and_half, 60);
+    for (int i = 0; i < 200; i++) begin
+      send(longint'($urandom_range(300000, 30000)));
+      idle(14);
+    end
+  endtask
+
   // Reset in mid-traffic, then a frame offered in the first cycle of
   // init_done. Frames held at the reset are lost with the unit's state.
   task automatic test_reset();
@@ -971,6 +1090,10 @@ module tb_hold;
     max_stall            = 0;
     forward_request      = '0;
     backward_request     = '0;
+    train_size           = '0;
+    train_left           = 0;
+    train_gap            = 0;
+    train_wait           = 0;
     model_offset         = '0;
     max_valid            = 1'b0;
     max_new              = 1'b0;
@@ -1010,6 +1133,14 @@ module tb_hold;
       "stale_step": test_stale_step();
       "floor_record": test_floor_record();
       "epoch_steps": test_epoch_steps();
+      "turn_steps": begin
+        int count;
+        int gap;
+        if (!$value$plusargs("steps=%d", count)) count = 8;
+        if (!$value$plusargs("gap=%d", gap)) gap = 0;
+        test_turn_steps(count, gap, $test$plusargs("together"));
+      end
+      "turn_steps_order": test_turn_steps_order();
       default: begin
         $display("ERROR: test expected a known name seen %s", test);
         errors++;
