@@ -7,7 +7,8 @@ were kept. The table keeps each finding with its failing case, its
 severity, the change made and the test or run that covers it. Rows 17
 to 19 and 23 came from reading the RTL and from the top-level gate
 checks. The changed gate list and sequence timeout then had the same
-plan review, which gave rows 20 to 22 and 24.
+plan review, which gave rows 20 to 22 and 24. Row 25 came from the hold
+pipeline model and the hold unit tests.
 
 .. list-table::
    :header-rows: 1
@@ -212,3 +213,19 @@ plan review, which gave rows 20 to 22 and 24.
      - None. The frame leaves in the next cycle's window. The limit is
        stated in the egate specification.
      - none
+   * - 25
+     - Eight forward steps of a turn or more while frame A waits in hold's
+       pend register behind a walk stalled on a full sorter. The 3-bit count
+       of such steps aliases, A looks judged after the last step and lies
+       outside the sweep queue's range, and the sweep waits for the frame
+       behind A for ever. Two such steps during one sweep also let a frame
+       judged between them leave before frames of the first queue that have
+       a smaller S.
+     - high
+     - A sticky stale bit per waiting frame. A turn step that comes while an
+       earlier one is handled waits, merged with any later ones, with the
+       due test off and no frame judged, and is then taken up as a step of
+       two turns.
+     - hold_turn_steps_8, _9 and _16, hold_turn_train_8, _9 and _16,
+       hold_turn_burst_8 and _16, hold_turn_steps_order; the hold pipeline
+       model with a second turn step (make model)

@@ -249,45 +249,78 @@ restart slot to the current slot, and the queued frames leave in S order. A
 queued frame that overflows is read back from the info RAM for its free
 request, because the queue does not hold its tail, length and class.
 
-A forward step of a turn or more leaves every frame held before it due,
-because ``max_hold + late_tolerance`` is less than a turn. Every frame held
-before such a step therefore has a smaller S than every frame judged after
-it. An epoch count (3 bits) goes up on each such step, and a frame whose late
-test was made before the step is marked as it leaves admission. The sweep does not
-start until those frames have left admission. A marked frame whose slot is
-in range of the loader goes ahead of the sweep and is swept with its slot.
-A marked frame that is not in range joins the queue and later goes straight
-into the sorter.
+A forward step of a turn or more (a turn step) leaves every frame held
+before it due, because ``max_hold + late_tolerance`` is less than a turn.
+Every frame judged before such a step therefore has a smaller S than every
+frame judged after it. When the list engine takes a turn step up, the frames
+waiting in stage H and in the pend register are marked stale. The mark is a
+sticky bit of the frame, so no number of further steps can clear it. The
+sweep does not start until the stale frames have left admission. A stale
+frame whose slot is in range of the loader goes ahead of the sweep and is
+swept with its slot. A stale frame that is not in range joins the queue and
+later goes straight into the sorter. While stale frames of the queue go into
+the sorter, the sorter head waits, so that they leave in S order among
+themselves. Outside a sweep a stale frame in range of the loader is
+admitted like any other frame, so the walk puts it in order, and one out of
+range goes straight into the sorter.
 
-The epoch is a count rather than a bit because of two such steps close
-together. With a bit, the second step flipped it back, so a frame judged
-before the first step that still waited in admission looked current again
-while the frame behind it, judged between the steps, looked marked. The sweep
-then waited for the marked frame, which waited behind a frame that could not
-join the queue, and hold hung. The count aliases only after eight such steps
-while one frame is still in admission.
+The list engine takes turn steps up one at a time. A turn step is taken up
+in the cycle it arrives unless an earlier one is still being handled, that
+is while a sweep, its queue or a drain is under way or a stale frame is
+still in admission. Otherwise the step waits, and any further steps merge
+into it. While a step waits:
+
+* No frame enters stage H, so none is judged against time after a step that
+  the list engine has not taken up. Frames already in stage H and in the
+  pend register go on as frames of the earlier step.
+* Every frame in the unit was judged before the waiting step and is due, so
+  the release skips the due test, and the loader stays where it is.
+
+The step is taken up once the sweep, its queue and the drain are done, no
+stale frame is left in admission and the sorter is empty. It is always taken
+up as a step of two turns, with a sweep and a drain, because the steps merged
+into it can add up to any number of turns and the loader's position means
+nothing after that. Stage H stays closed for two more cycles, so that every
+frame judged against time before the step is marked stale.
 
 After a step of two turns or more, sorter keys of the frames held before it
 may alias into the future, so the sweep and the following drain release
 every sorter entry without the due test. The loader waits for the drain,
 which ends once the sorter, the queue and admission hold no frame from
 before the step. Frames admitted after the step are then in slot lists, and
-the due test applies again. A sweep after a step of one to two turns keeps
-the due test, because the held frames' keys are less than three turns
-behind, well inside the four turns over which keys compare exactly.
+the due test applies again. A sweep after a step of one to two turns that
+was taken up at once keeps the due test, because the held frames' keys are
+less than three turns behind, well inside the four turns over which keys
+compare exactly.
 
-A sweep does not start while the queue of the previous one is not empty.
-A second step of a turn or more that comes during a sweep or its queue
-therefore starts a new sweep only after the queue has been admitted. Frames
-judged after that second step wait in admission until then, which can stall
-``seq_hold`` for thousands of cycles. A frame judged before the second step
-goes from the queue straight into the sorter and may leave before frames of
-the first queue that have a smaller S. The same holds when the loader falls
-a turn behind through several smaller steps. Finally, a queued frame must lie
-within a turn of the restart slot. That holds when ``max_hold +
-late_tolerance`` leaves room below the horizon for the sweep and its queue
-(about 100 slots, 26 µs). A frame beyond it waits in admission until the
-loader has caught up.
+For example, take two steps of 1.5 turns about 3,100 cycles apart, as in
+``hold_turn_steps_order``. The first is
+taken up at once and starts a sweep. Frames judged after it join the
+queue. The second arrives during the sweep and waits, so from then on the
+sorter releases without the due test and admission holds new frames before
+stage H. A frame that was judged before the second step joins the queue as
+usual, as a frame of the first step. Once the sweep and its queue are done
+and the sorter is empty, the second step is taken up and a second sweep
+walks the queued frames in slot order, while the frames held back meanwhile
+join its queue. Every frame judged between the two steps therefore leaves in
+S order. ``seq_hold`` is stalled from the second step until the first
+queue is admitted and the sorter is empty, 3,694 cycles in that test.
+While it is stalled, frames back up through seq into bufm, whose commit
+FIFO holds only a few, so frames from the radio are then dropped as no
+buffer although cells are free. The same holds for the other stalls of
+``seq_hold``, such as the walk after a step of about a turn. Steps of a
+turn or more in quick succession can therefore cost scheduled frames.
+
+Finally, a queued frame must lie within a turn of the restart slot. That
+holds when ``max_hold + late_tolerance`` leaves room below the horizon for
+the sweep and its queue (about 100 slots, 26 µs). A frame beyond it waits in
+admission until the loader has caught up.
+
+A sweep can also start because the loader falls a turn behind through
+several forward steps of less than a turn each. No frame is stale then, so
+a frame judged before the last of those steps that waits in admission joins
+the queue, and a frame with a larger S that was already in a slot list can
+leave before it. This limit is stated in the known issues.
 
 Sorter
 ^^^^^^
@@ -357,6 +390,9 @@ Latency
    * - Queue after a sweep
      - 2 cycles a frame (3 more for an overflow drop), alternating with new
        frames, then the walk from the restart slot
+   * - Turn step that arrives while an earlier one is handled
+     - waits for the rest of that sweep, its queue and drain and an empty
+       sorter, then sweeps like a step of two turns
    * - Init after reset
      - ``NumSlots``
 
@@ -396,13 +432,17 @@ Meeting points
      - Sweep and drain. A frame judged before the step goes ahead of the
        sweep if its slot is in range, and otherwise through the queue into
        the sorter. Frames judged after the step join the queue.
-   * - Forward step of a turn or more during a sweep or its queue
-     - The next sweep starts once the queue is empty. Frames judged after the
-       step wait in admission until then.
-   * - Second forward step of a turn or more while frames judged before the
-       first are still in admission
-     - Those frames stay marked, and frames judged between the steps are
-       marked too.
+   * - Forward step of a turn or more during a sweep, its queue or a drain,
+       or while a stale frame is in admission
+     - The step waits until they are done and the sorter is empty, with the
+       due test off and stage H closed, and is then taken up as a step of
+       two turns.
+   * - Further forward steps while one waits
+     - Merged into the waiting step.
+   * - Forward step of a turn or more while frames judged before an earlier
+       one are still in admission
+     - The step waits until those frames have left admission. Their stale
+       mark stays set.
    * - Backward step with frames in admission
      - Applied when the offset stage is empty. Frames behind it see the new
        record, and frames ahead of it count in its boundary.
@@ -416,25 +456,31 @@ Protocol model
 
 ``dv/model/hold_pipeline.m`` models the pipeline cycle by cycle with its
 tables. A frame is judged (offset records, too-early and late tests) as it
-enters stage H, takes the epoch of its late test, and moves on to the pend
-register, which it holds until its list operation ends. The arbiter
+enters stage H and moves on to the pend register, which it holds until its
+list operation ends. Stage H is closed while a turn step waits. The arbiter
 alternates between the loader and admissions or queue replays. An admission
 reads the slot entry and in the next cycle appends, inserts straight into the
 sorter or drops on overflow. A load marks the entry loaded (or invalid in a
 sweep) and the walk inserts one frame a cycle. The model has the sweep with
 its one-cycle queue appends, the restart slot, the replay of the queue with
-the three-cycle info RAM read for an overflow drop, the epoch mark with the
-stale frames that go ahead of the sweep or make it wait, the drain, and a
-sorter that accepts a removal and an insert in one cycle. The release takes
-the head when it is due (or without the test in a sweep after a giant step
-and in the drain), never while an earlier slot is walked, and never in a
-cycle in which the info RAM is written or read for a free request. Step
+the three-cycle info RAM read for an overflow drop, turn steps taken up one
+at a time with the stale mark, the stale frames that go ahead of the sweep
+or make it wait, the drain, and a sorter that accepts a removal and an
+insert in one cycle. The release takes the head when it is due (or without
+the test in a sweep after a giant step, in the drain and while a turn step
+waits), never while an earlier slot is walked, never while stale frames of
+the queue go into the sorter, and never in a cycle in which the info RAM is
+written or read for a free request. Step
 events reach the loader one cycle after the time, as in the unit.
 
 Time runs in half slots. In one cycle time may stand, advance half a slot,
 take a forward step of 1.5 slots (a walk), of 1.25 turns (a lag sweep) or of
-two turns (a sweep and drain), or a backward step of half a slot. Time
-advances only while the loader has loaded the slot that time moves into. In
+two turns (a sweep and drain), or a backward step of half a slot. A second
+forward step, of 1.25 turns, may come while the first is still being
+handled (during its sweep, queue or drain, or while a stale frame is in
+admission), in runs without a backward step. After the first forward step
+time advances only while the loader has loaded the slot that time moves
+into, and before it only within the first 3 slots. In
 the chip a slot lasts 92 cycles and a load takes 3 + n, so only steps make
 the loader lag. Time that races ahead of the loader would start lag sweeps
 with no step, which the chip cannot do. Egate is ready or not in every
@@ -460,42 +506,50 @@ and a cover that is never reached fails the run:
    * - Cover
      - States
    * - Record live
-     - 159,249
+     - 211,634
    * - Sorter full
-     - 77,909
+     - 195,078
    * - Walk of a skipped slot
-     - 1,967
+     - 2,269
    * - Lag sweep
-     - 111,942
+     - 419,080
    * - Giant sweep
-     - 157,600
+     - 471,191
    * - Stale frame ahead of the sweep
-     - 6,038
+     - 31,341
    * - Frame queued in a sweep
-     - 89,214
+     - 223,809
    * - Two frames queued
-     - 9,936
+     - 18,792
    * - Queued frame admitted
-     - 2,700
+     - 8,559
    * - Queued frame overflows
-     - 180
+     - 420
    * - New frame waits behind the queue
-     - 336
+     - 768
    * - Walk from the restart slot
-     - 44,077
+     - 62,030
    * - Drain
-     - 2,874
+     - 12,220
+   * - Turn step waits
+     - 137,084
+   * - Turn step waits in a sweep
+     - 126,783
+   * - Two forward steps
+     - 737,457
 
 It runs with 4 slots, a 2-entry sorter, ``slot_limit`` 1, 2 frames,
-``late_tolerance`` half a slot, ``max_hold`` 1.5 slots, one forward and one
-backward step, arrivals and steps in the first 3 slots after the start or
-the forward step, and release times within half a slot of local time. The
-run in ``make model`` explored 893,386 states and found no error, in 51 s
-(63 s with rumur and the compiler) on a quiet machine and in 154 s (232 s)
-on a loaded one. With two backward
-steps, arrivals and steps over 4 slots and release times from a slot before
-to a slot after local time it reached 6,375,187 states and ran 780 s on a loaded machine, so
-those were cut.
+``late_tolerance`` half a slot, ``max_hold`` 1.5 slots, two forward steps
+and one backward step as above, arrivals and steps in the first 3 slots
+after the start or the last forward step, and release times within half a
+slot of local time. The run in ``make model`` explored 2,066,815 states
+and found no error, in 149 s (167 s with rumur and the compiler) on a
+loaded machine. With one forward step it explored 893,386 states in 51 s on
+a quiet machine. With two backward steps,
+arrivals and steps over 4 slots and release times from a slot before to a
+slot after local time it reached 6,375,187 states and ran 780 s on a loaded
+machine, and with any second forward step at any time it passed 9,100,000
+states in 715 s, so those were cut.
 
 What the model leaves out:
 
@@ -506,11 +560,14 @@ What the model leaves out:
 * The admission stages before the late test, and with them the three
   cycles that a sweep waits for frames judged before its step. A frame
   dropped by a policy leaves at once instead of passing the pend register.
-* A second forward step, so a step during a sweep or its queue and a lag
-  sweep built from several smaller steps are not covered in ``make model``.
-  With one step a stale frame always lies within a turn of the loader, so
-  the queue's path for stale frames (straight into the sorter after the
-  sweep) is not reached either.
+* A second forward step of less than a turn, and a second turn step that
+  comes once the first has been handled, which the unit takes up like a
+  first one. A lag sweep built from several smaller steps is therefore not
+  covered, and its limit (stated under wheel and loader) was found by a run
+  that allowed any second step. A stale frame always lies within a turn of
+  the loader at these sizes, so the queue's path for stale frames (straight
+  into the sorter after the sweep) is not reached. ``hold_turn_steps_order``
+  reaches it in the unit.
 * Waits long enough for a frame to fall behind ``late_tolerance``, because
   time stands still while the loader lags.
 * Absolute time is used, so key and slot aliasing are left to the proofs
@@ -523,19 +580,16 @@ current slot instead of the restart slot (both found as a queued frame that
 finds its slot passed), and stale frames never going ahead of the sweep
 (found as a release out of S order).
 
-A copy with two forward steps, in which a release out of S order only sets a
-flag (the known limit for frames judged between two close steps), found a
-deadlock in the unit. Frame A was judged before a step of 1.25 turns and
-waited in the pend register while a load was walked, and frame B was judged
-after it. A second such step flipped the epoch bit back before the sweep
-started, so A looked current and lay outside the queue's range, and B looked
-marked, so the sweep waited for B. Keeping the bit while a sweep was
-triggered but not started was not enough, because the copy then found the
-same hang with a first step that the loader walked instead of sweeping. The
-epoch is now a count. ``hold_epoch_steps`` reproduces the first case in the
-unit. That copy is not part of ``make model``, because its state space is
-larger. With the count, that copy explored 8,970,000 states without an error
-before its time limit of 1,000 s, short of its whole state space.
+An earlier copy with two forward steps found a deadlock in a unit that
+marked stale frames with an epoch bit flipped by every turn step. Frame A
+was judged before a step of 1.25 turns and waited in the pend register
+while a load was walked, and frame B was judged after it. A second such
+step flipped the bit back before the sweep started, so A looked current and
+lay outside the queue's range, and B looked marked, so the sweep waited for
+B. ``hold_epoch_steps`` reproduces it in the unit. A 3-bit count instead of
+the bit only moved the hang to eight steps (``hold_turn_steps_8``), which is
+why the unit now takes turn steps up one at a time with a sticky stale
+mark.
 
 An earlier model without the sweep queue found the following, each covered
 by the ``hold_counterexamples`` test:
@@ -753,6 +807,21 @@ cycles have passed since the model last changed them.
        walk is stalled on a full sorter, with one frame judged before the
        first step and one between them. Every frame must leave within
        60,000 cycles.
+   * - ``hold_turn_steps_8``, ``_9``, ``_16``
+     - the same with 8, 9 and 16 steps of 1.5 turns, 20 cycles apart. Frame
+       A waits in the pend register from before the first step, and frame B
+       is judged after the first step. Every frame must leave within 60,000
+       cycles and in S order.
+   * - ``hold_turn_train_8``, ``_9``, ``_16``
+     - the same with the steps after the first back to back, one a cycle
+   * - ``hold_turn_burst_8``, ``_16``
+     - all steps back to back, with A and B both judged before the first
+   * - ``hold_turn_steps_order``
+     - two steps of 1.5 turns about 3,100 cycles apart, the second during the
+       sweep of the first, with 200 frames judged between them and two more
+       (X and Y, ``max_hold`` 503 µs) whose S lies more than a turn past the
+       restart slot, so they wait in admission across the second step. Every
+       frame must leave in S order.
 
 Measured with the seeds of ``dv/unit/hold/tests.list``:
 
@@ -769,15 +838,22 @@ Measured with the seeds of ``dv/unit/hold/tests.list``:
      - never before S less 128 ns (checked on every frame)
    * - Last frame held across a forward step of three turns (a sweep), frames
        held up to 100 µs ahead
-     - 1,201 cycles after the step
+     - 1,202 cycles after the step
    * - Last frame held across a forward step of five turns, frames held up to
        100 µs ahead
-     - 1,166 cycles after the step (bound checked: 2,000)
+     - 1,169 cycles after the step (bound checked: 2,000)
    * - Longest run of ``seq_hold_ready`` low, a frame every 10 cycles across
        sweeps
      - 0 cycles (bound checked: 40)
    * - Last frame held across a 300 µs forward step
      - 3,242 cycles after the step
+   * - Last frame held across 8, 9 or 16 steps of 1.5 turns, egate stalled
+       until 40 cycles after the last step (``hold_turn_steps_*`` and
+       ``hold_turn_train_*``)
+     - 7,505 cycles after the last step (bound checked: 60,000)
+   * - Longest run of ``seq_hold_ready`` low across a second turn step that
+       waits (``hold_turn_steps_order``)
+     - 3,694 cycles
 
 The model decides a frame's fate at its handshake, and the unit decides it
 a few cycles later, so the tests keep steps 40 cycles clear of frames in
@@ -786,4 +862,8 @@ admission and keep release times 500 ns clear of the policy thresholds.
 handshake, after the late test, so the unit's decision matches the model's.
 Frames admitted within 8,000 cycles of a step are left out of the wait
 bound. In ``hold_sweep_traffic`` that window is 12,000 cycles, which covers
-the sweep, its queue and the walk from the restart slot.
+the sweep, its queue and the walk from the restart slot, and in
+``hold_turn_steps_order`` it is 40,000 cycles, which covers two sweeps. The
+``hold_turn_*`` tests wait 20,000 cycles after the last frame has left
+before they send more, because a step that waited gets a sweep of its own
+and frames held back by it would be judged later than the model assumes.

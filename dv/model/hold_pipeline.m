@@ -10,16 +10,17 @@ const
   LTSLOT: LT / 2;  -- late tolerance in whole slots, as the restart slot uses it
   MH: 3;           -- max hold, LT + MH <= horizon - 2 slots
   TMAX: 6;         -- last time at which frames arrive or steps come, less forward steps
-  FWDMAX: 1;       -- forward steps in one run
+  FWDMAX: 2;       -- forward steps in one run
   BACKMAX: 1;      -- backward steps in one run
   WALKSTEP: 3;     -- forward step that the loader walks
   TURNSTEP: 10;    -- forward step of more than a turn: lag sweep
   BIG: 4 * NSLOT;  -- two turns: sweep and drain
   TEND: TMAX + MH + 2;  -- time runs on without arrivals or steps, less forward steps
+  FWDTOP: FWDMAX * BIG;  -- largest sum of forward steps
 
 type
-  tval: 0..TEND + BIG;
-  slotnum: 0..(TEND + BIG) / 2 + 2;
+  tval: 0..TEND + FWDTOP;
+  slotnum: 0..(TEND + FWDTOP) / 2 + 2;
   fid: 1..NFR;
   fptr: 0..NFR;
   sidx: 0..NSLOT - 1;
@@ -33,12 +34,12 @@ type
     loc: where_t;
     r: tval;
     s: tval;
-    ep: 0..FWDMAX;   -- epoch of the late test
+    st: boolean;     -- judged before a turn step taken up since
   end;
 
   entry_t: record
     valid: boolean;
-    turn: 0..(TEND + BIG) / (2 * NSLOT) + 1;
+    turn: 0..(TEND + FWDTOP) / (2 * NSLOT) + 1;
     loaded: boolean;
     cnt: 0..LIMIT;
     head: fptr;
@@ -49,14 +50,14 @@ type
     v: boolean;
     b: tval;
     o: off_t;
-    t: 0..TEND + BIG + BACKMAX + LT + 1;
+    t: 0..TEND + FWDTOP + BACKMAX + LT + 1;
   end;
 
 var
   now: tval;
   off: off_t;
   fwd_steps: 0..FWDMAX;
-  fwd_size: 0..BIG;       -- forward step taken in this run
+  fwd_size: 0..FWDTOP;    -- forward steps taken in this run
   back_steps: 0..BACKMAX;
   turn_pulse: boolean;    -- step of a turn or more, seen one cycle later
   giant_pulse: boolean;   -- step of two turns or more, seen one cycle later
@@ -82,9 +83,8 @@ var
   flush_left: 0..NSLOT;
   restart: slotnum;
   sweep_giant: boolean;
-  giant: boolean;
   drain: boolean;
-  epoch: 0..FWDMAX;        -- turn steps so far, as the unit counts them
+  pending: boolean;        -- turn step not yet taken up
   q_first: fptr;
   q_tail: fptr;
   q_count: 0..NFR;
@@ -106,7 +106,7 @@ end;
 
 function stale(f: fid): boolean;
 begin
-  return fr[f].ep != epoch;
+  return fr[f].st;
 end;
 
 -- Offset in force for release time r (the floor is handled by the caller)
@@ -115,6 +115,12 @@ begin
   if rec[0].v & r <= rec[0].b then return rec[0].o; endif;
   if rec[1].v & r <= rec[1].b then return rec[1].o; endif;
   return off;
+end;
+
+-- A turn step is still being handled, so a second one has to wait
+function handling(): boolean;
+begin
+  return flush | q_count != 0 | drain | (hst != 0 & fr[hst].st) | (pend != 0 & fr[pend].st);
 end;
 
 -- Admitted and not yet released
@@ -191,7 +197,7 @@ end;
 
 -- Arrival: R, offset and the too-early and late policies, into stage H
 procedure arrive(f: fid; r: tval);
-var s: 0..TEND + BIG + 2 * BACKMAX;
+var s: 0..TEND + FWDTOP + 2 * BACKMAX;
 begin
   fr[f].r := r;
   if floor.v & r <= floor.b then
@@ -211,7 +217,7 @@ begin
         endif;
       endfor;
       fr[f].s := s;
-      fr[f].ep := epoch;
+      fr[f].st := false;
       fr[f].loc := Judged;
       hst := f;
       if !max_r_v | r > max_r then
@@ -324,7 +330,7 @@ begin
 end;
 
 -- End of a walk: the next slot, or the restart slot after a sweep
-procedure walk_end(giant_now: boolean);
+procedure walk_end();
 begin
   undefine walk_ptr;
   undefine op_slot;
@@ -333,7 +339,7 @@ begin
     if flush_left = 1 then
       flush := false;
       flush_left := 0;
-      drain := drain | sweep_giant | giant | giant_now;
+      drain := drain | sweep_giant;
       load_slot := restart;
     else
       flush_left := flush_left - 1;
@@ -381,9 +387,8 @@ begin
   flush_left := 0;
   undefine restart;
   sweep_giant := false;
-  giant := false;
   drain := false;
-  epoch := 0;
+  pending := false;
   q_first := 0;
   q_tail := 0;
   q_count := 0;
@@ -403,7 +408,9 @@ end;
 ruleset dt: 0..5; a: fptr; rsel: 0..2; ready: boolean do
 rule "cycle"
   (dt = 0 | (dt = 1 & now - fwd_size < TEND & load_slot > slot_of(now + 1)) |
-   (now - fwd_size < TMAX & ((dt <= 4 & fwd_steps < FWDMAX) | (dt = 5 & back_steps < BACKMAX)))) &
+   (now - fwd_size < TMAX &
+    ((dt <= 4 & fwd_steps = 0) | (dt = 3 & fwd_steps = 1 & back_steps = 0 & handling()) |
+     (dt = 5 & back_steps < BACKMAX & fwd_steps < FWDMAX)))) &
   (a = 0 | (now - fwd_size <= TMAX & fr[a].loc = Idle & now >= off & now - off + rsel >= 1 &
             (a = 1 | fr[a - 1].loc != Idle))) &
   (a != 0 | rsel = 0)
@@ -417,22 +424,36 @@ var
   grant_load, grant_replay, grant_admit: boolean;
   force_due, h_move, fetch, trigger, drain_done, lag_turn: boolean;
   giant_now, turn_now: boolean;
+  stale_waiting, busy, take_now, take_pending, take_up, take_giant, defer, hold_head: boolean;
 begin
   -- Signals from the state at the start of the cycle
   giant_now := giant_pulse;
   turn_now := turn_pulse;
-  force_due := drain | (flush & sweep_giant);
+  force_due := drain | (flush & sweep_giant) | pending;
   fetch := op = OpFetch;
   h_move := hst != 0 & pend = 0 & !fetch;
   lag_turn := cur_slot() + 1 >= load_slot + NSLOT + 1;
-  trigger := !flush & q_count = 0 & (giant_now | lag_turn);
   drain_done := drain & srt_n = 0 & q_count = 0 & op = OpIdle &
                 !(hst != 0 & stale(hst)) & !(pend != 0 & stale(pend));
 
+  -- Turn steps are taken up one at a time. One that waits is merged with
+  -- any later ones, and taken up as a giant step.
+  stale_waiting := (hst != 0 & stale(hst)) | (pend != 0 & stale(pend));
+  busy := flush | q_count != 0 | drain | stale_waiting;
+  take_now := turn_now & !pending & !busy;
+  take_pending := pending & !busy & srt_n = 0;
+  take_up := take_now | take_pending;
+  take_giant := take_pending | giant_now;
+  defer := turn_now & !take_up;
+  trigger := !flush & q_count = 0 & ((take_up & take_giant) | (lag_turn & !pending & !defer));
+  hold_head := !flush & srt_n < NSORT &
+               ((op = OpAdmit & op_drain) | (q_count != 0 & stale(q_first)));
+
   -- Release of the sorter head. The admission write and a free-request read
   -- of the info RAM go first. While a list is walked, only frames of earlier
-  -- slots leave.
-  if srt_n > 0 & ready & !h_move & !fetch then
+  -- slots leave, and while stale frames of the queue go into the sorter the
+  -- head waits.
+  if srt_n > 0 & ready & !h_move & !fetch & !hold_head then
     h := srt[0];
     if (force_due | fr[h].s <= now) &
        (op != OpWalk | walk_left = 0 | slot_of(fr[h].s) < op_slot) then
@@ -461,7 +482,7 @@ begin
     if adm & queue_open then
       queueable := stl | (k >= restart & k < restart + NSLOT);
     endif;
-    frozen := drain | q_count != 0;
+    frozen := drain | q_count != 0 | pending;
     ahead := flush & !flush_started & adm & stl & listable;
     sweep_wait := !flush_started & ((hst != 0 & stale(hst)) | (adm & stl));
     if flush then
@@ -523,7 +544,7 @@ begin
       else
         op := OpAdmit;
         op_replay := false;
-        op_drain := stl & !ahead;
+        op_drain := stl & !ahead & !listable;
         op_frame := f;
       endif;
     endif;
@@ -544,7 +565,7 @@ begin
         walk_left := walk_left - 1;
       endif;
     else
-      walk_end(giant_now);
+      walk_end();
     endif;
 
   case OpFetch:
@@ -560,29 +581,35 @@ begin
     op_flush := false;
   endif;
 
-  -- Sweep trigger, epoch and drain
+  -- Turn step taken up: frames in stage H and the pend register are stale
+  if take_up then
+    pending := false;
+    if hst != 0 then fr[hst].st := true; endif;
+    if pend != 0 then fr[pend].st := true; endif;
+  elsif defer then
+    pending := true;
+  endif;
+
+  -- Sweep trigger and drain
   if trigger then
     flush := true;
     flush_started := false;
     flush_left := NSLOT;
     restart := cur_slot() - LTSLOT - 2;
-    sweep_giant := giant | giant_now;
-    giant := false;
-  elsif giant_now then
-    giant := true;
+    sweep_giant := take_up & take_giant;
   endif;
-  if turn_now then epoch := epoch + 1; endif;
   if drain_done then drain := false; endif;
   if !flush & !trigger then sweep_giant := false; endif;
   if !flush & !trigger & q_count = 0 then undefine restart; endif;
 
-  -- Stage H to the pend register, then a new arrival into stage H
+  -- Stage H to the pend register, then a new arrival into stage H, which is
+  -- closed while a turn step waits
   if h_move then
     pend := hst;
     fr[pend].loc := Pend;
     hst := 0;
   endif;
-  if a != 0 & hst = 0 then
+  if a != 0 & hst = 0 & !pending then
     arrive(a, now - off + rsel - 1);
   endif;
 
@@ -594,16 +621,16 @@ begin
   elsif dt = 2 then
     now := now + WALKSTEP;
     fwd_steps := fwd_steps + 1;
-    fwd_size := WALKSTEP;
+    fwd_size := fwd_size + WALKSTEP;
   elsif dt = 3 then
     now := now + TURNSTEP;
     fwd_steps := fwd_steps + 1;
-    fwd_size := TURNSTEP;
+    fwd_size := fwd_size + TURNSTEP;
     turn_pulse := true;
   elsif dt = 4 then
     now := now + BIG;
     fwd_steps := fwd_steps + 1;
-    fwd_size := BIG;
+    fwd_size := fwd_size + BIG;
     turn_pulse := true;
     giant_pulse := true;
   elsif dt = 5 then
@@ -612,8 +639,8 @@ begin
   endif;
   retire();
 
-  -- During a sweep with force_due and the drain, every sorter entry is due
-  if drain | (flush & sweep_giant) then
+  -- Without the due test every sorter entry is due
+  if drain | (flush & sweep_giant) | pending then
     for i: pos do
       if i < srt_n then assert fr[srt[i]].s <= now "frame released without the due test not due"; endif;
     endfor;
@@ -624,7 +651,7 @@ end;
 -- A finished run starts again, so that only a stuck state stutters
 rule "restart"
   now - fwd_size >= TEND & op = OpIdle & hst = 0 & pend = 0 & srt_n = 0 & q_count = 0 & !flush & !drain &
-  !turn_pulse & !giant_pulse & (forall f: fid do !held(f) endforall)
+  !turn_pulse & !giant_pulse & !pending & (forall f: fid do !held(f) endforall)
 ==>
 begin
   now := 0;
@@ -651,8 +678,6 @@ begin
   load_turn := false;
   flush_started := false;
   flush_left := 0;
-  giant := false;
-  epoch := 0;
   q_first := 0;
   q_tail := 0;
   undefine rec;
@@ -758,3 +783,6 @@ cover "queued frame overflows" op = OpFetch;
 cover "new frame waits behind the queue" !flush & q_count > 0 & pend != 0;
 cover "walk from the restart slot" !flush & q_count = 0 & !drain & load_slot + 2 < cur_slot();
 cover "drain" drain & srt_n > 0;
+cover "turn step waits" pending;
+cover "turn step waits in a sweep" pending & flush;
+cover "two forward steps" fwd_steps = 2;
