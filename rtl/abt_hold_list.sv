@@ -202,14 +202,10 @@ module abt_hold_list
   assign admit_distance = admit_slot - load_slot_q;
   assign admit_direct = admit_distance[AbsW-1];
 
-  // Turn steps. A step of a turn or more leaves every frame judged before it
-  // due. It is taken up at once when no earlier one is still being handled,
-  // and otherwise waits, merged with any later ones, until the sweep, its
-  // queue, the drain and the sorter are empty and no stale frame is left in
-  // admission. While it waits every frame in the unit is due, so release
-  // skips the due test, and no frame is judged. A step that waited is taken
-  // up as a giant one, because the steps merged into it may add up to any
-  // number of turns.
+  // Turn steps are taken up one at a time. A step that comes while an
+  // earlier one is handled waits, merged with any later ones, with no frame
+  // judged and every held frame due. It is then taken up as a giant step,
+  // because the merged steps may add up to any number of turns.
   assign stale_waiting = admit_stale_next || (admit_valid && admit_stale);
   assign turn_busy = flush_q || (queue_count_q != 0) || drain_q || stale_waiting;
   assign take_now = init_done_q && time_turn_step && !turn_pending_q && !turn_busy;

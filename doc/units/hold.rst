@@ -145,7 +145,11 @@ has by then fallen more than ``late_tolerance`` behind schedule time. It is
 released at once, or after the sweep, and counts as a late release if S was
 past at the test. Behind list operations the wait is at most a few tens of
 cycles (about 0.1 µs), and in the sweep queue it can reach the length of a
-sweep and its queue, about 9,000 cycles or 25 µs.
+sweep and its queue, about 9,000 cycles or 25 µs. A frame queued before a
+second turn step waits for that step's sweep too, about twice as long.
+A frame that waits in admission across a turn step is released as a stale
+frame, whatever the number of further steps, so it is released once and
+never dropped for the wait.
 
 Offset records
 ^^^^^^^^^^^^^^
@@ -577,8 +581,10 @@ What the model leaves out:
 To see that the checks can fail, we ran copies of the model with one fault
 each: the loader not waiting for the queue, the loader restarting at the
 current slot instead of the restart slot (both found as a queued frame that
-finds its slot passed), and stale frames never going ahead of the sweep
-(found as a release out of S order).
+finds its slot passed), stale frames never going ahead of the sweep
+(found as a release out of S order), and stage H left open while a turn
+step waits (found in 6 s as a frame released without the due test before
+it was due).
 
 An earlier copy with two forward steps found a deadlock in a unit that
 marked stale frames with an epoch bit flipped by every turn step. Frame A
@@ -628,10 +634,9 @@ The harness sets ``slot_limit`` 2, ``max_hold`` 32 ns and
 offset are arbitrary, so the nanosecond field may wrap. Schedule time
 advances 0 to 3 ns a cycle. A forward step of 1 to 511 ns (up to eight
 turns) may come from the first cycle on, and task ``steps`` also allows
-backward steps of the same size. Steps are at least 16 cycles apart and come
-only while no sweep, drain or sweep queue is under way, because a second
-large step during one of those is a stated limit (see the wheel and loader
-section). Frames have a release time within 64 ns of schedule time, with 4
+backward steps of the same size. Steps come at any time, at least five
+cycles apart, also during a sweep, its queue or a drain, so a turn step can
+wait to be taken up. Frames have a release time within 64 ns of schedule time, with 4
 fraction bits, and a head cell that hold does not hold already. Egate is
 always ready, and the free port is ready or not in any cycle.
 
@@ -675,21 +680,22 @@ them again as concurrent SVA, which every unit and top-level test runs.
    * - ``order``
      - ``make formal``
      - BMC, forward steps only
-     - Pass, bounded, depth 28. 78 s of CPU time
+     - Pass, bounded, depth 28. 73 s of CPU time
    * - ``steps``
      - ``make formal``
      - BMC, steps both ways
-     - Pass, bounded, depth 28. 96 s
+     - Pass, bounded, depth 28. 83 s
    * - ``cover``
      - ``make formal``
      - Cover, depth 28
-     - All three cover points reached: a sweep after a step of two
-       turns and one after a lag of a turn (step 10), and a frame appended
-       to the sweep queue (step 23). 42 s
+     - All four cover points reached: a sweep after a step of two
+       turns and one after a lag of a turn (step 10), a turn step that
+       waits (step 15), and a frame appended to the sweep queue (step 23).
+       53 s
    * - ``release``
      - ``make formal``
      - Witness, depth 29
-     - The first frame reaches egate at step 28. 41 s
+     - The first frame reaches egate at step 28. 33 s
    * - ``turn``, ``sweep``, ``replay``
      - ``make formal-long``
      - Witnesses, depth 48 to 52
@@ -712,7 +718,8 @@ that no frame can reach egate before step 28. Within the depth the
 properties are checked on whatever the first 28 cycles can reach at the
 free port, in the slot lists and in the sorter, but the two properties at
 the egate port are never exercised. The proofs reach the start of a sweep
-of either kind and frames appended to the sweep queue (``cover``). They do
+of either kind, a turn step that waits and frames appended to the sweep
+queue (``cover``). They do
 not reach a full turn, the end of a sweep or the admission of the sweep
 queue, which the witnesses place at steps 37, 38 and 39, about ten cycles
 past the step at which every engine stalls.

@@ -24,7 +24,7 @@ module abt_hold_formal
   localparam int unsigned NumCells = 16;
   localparam int unsigned SlotWidthNs = 8;
   localparam logic [79:0] LeadTime = {64'(SlotWidthNs / 2), 16'd0};
-  localparam logic [4:0] StepGap = 5'd16;
+  localparam logic [4:0] StepGap = 5'd4;
 
 
   logic                 rst_n;
@@ -46,7 +46,6 @@ module abt_hold_formal
   logic                 late_release;
   logic                 init_done;
   logic          [15:0] held_q;
-  logic                 wheel_settled;
   logic                 step_now;
 
   // Reset in the first cycle
@@ -66,13 +65,10 @@ module abt_hold_formal
   end
 
   // Schedule time runs on by 0 to 3 ns a cycle, about as fast as the
-  // loader walks empty slots. A step comes only while no sweep, drain or
-  // sweep queue is under way, because a second large step during one of
-  // them is a stated limit of the design.
-  assign wheel_settled = !u_dut.u_list.flush_q && !u_dut.u_list.drain_q &&
-                         (u_dut.u_list.queue_count_q == '0);
+  // loader walks empty slots. Steps come at any time, at least StepGap
+  // cycles apart.
   assign step_now = rst_n && step_request && (step_gap_q == 0) && (step_size != 0) &&
-                    wheel_settled && (BackwardSteps || !step_backward);
+                    (BackwardSteps || !step_backward);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -200,6 +196,7 @@ module abt_hold_formal
       cover (u_dut.u_list.flush_q && u_dut.u_list.sweep_giant_q);
       cover (u_dut.u_list.flush_q && !u_dut.u_list.sweep_giant_q);
       cover (u_dut.u_list.grant_append);
+      cover (u_dut.u_list.turn_pending_q);
     end
   end
 
