@@ -298,16 +298,16 @@ less than three turns behind, well inside the four turns over which keys
 compare exactly.
 
 For example, take two steps of 1.5 turns about 3,100 cycles apart, as in
-``hold_turn_steps_order``. The first is
-taken up at once and starts a sweep. Frames judged after it join the
-queue. The second arrives during the sweep and waits, so from then on the
+``hold_turn_steps_order``. The first is taken up at once and starts a
+sweep. Frames judged after it join the queue. The second arrives during the sweep and waits, so from then on the
 sorter releases without the due test and admission holds new frames before
 stage H. A frame that was judged before the second step joins the queue as
 usual, as a frame of the first step. Once the sweep and its queue are done
 and the sorter is empty, the second step is taken up and a second sweep
 walks the queued frames in slot order, while the frames held back meanwhile
 join its queue. Every frame judged between the two steps therefore leaves in
-S order. ``seq_hold`` is stalled from the second step until the first
+S order. This matters because those frames can belong to one stream, whose
+order the block keeps across time changes. ``seq_hold`` is stalled from the second step until the first
 queue is admitted and the sorter is empty, 3,694 cycles in that test.
 While it is stalled, frames back up through seq into bufm, whose commit
 FIFO holds only a few, so frames from the radio are then dropped as no
@@ -324,7 +324,7 @@ A sweep can also start because the loader falls a turn behind through
 several forward steps of less than a turn each. No frame is stale then, so
 a frame judged before the last of those steps that waits in admission joins
 the queue, and a frame with a larger S that was already in a slot list can
-leave before it. This limit is stated in the known issues.
+leave before it. This is a limit of the unit.
 
 Sorter
 ^^^^^^
