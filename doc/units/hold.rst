@@ -700,8 +700,8 @@ them again as concurrent SVA, which every unit and top-level test runs.
      - ``make formal-long``
      - Witnesses, depth 48 to 52
      - A full turn of the loader completes at step 37, a sweep ends at step
-       38 and the first queued frame is admitted at step 39. 69 s, 95 s and
-       178 s
+       38 and the first queued frame is admitted at step 39. 41 s, 35 s and
+       77 s, run as single sby tasks without the bufm tasks of the target
 
 Times are CPU time. They were measured on a machine shared with other
 jobs, where the wall time was two to six times longer.
