@@ -829,6 +829,18 @@ module tb_hold;
     end
   endtask
 
+  // The test reaches its case only if the two frames still wait in the pend
+  // register and in stage H after the steps
+  function automatic void expect_waiting(int pend_head, int stage_head, string what);
+    if (!dut.u_admit.p_valid_q || int'(dut.u_admit.p_frame_q.head) != pend_head ||
+        !dut.u_admit.h_valid_q || int'(dut.u_admit.h_frame_q.head) != stage_head) begin
+      $display("ERROR: %s expected heads %0d and %0d waiting in admission seen %0d/%0d and %0d/%0d",
+               what, pend_head, stage_head, dut.u_admit.p_valid_q, dut.u_admit.p_frame_q.head,
+               dut.u_admit.h_valid_q, dut.u_admit.h_frame_q.head);
+      errors++;
+    end
+  endfunction
+
   // Many forward steps of a turn or more while frames wait in admission.
   // Frame A is judged before the first step and waits in the pend register
   // behind a walk stalled on a full sorter. Frame B is judged after the first
@@ -840,6 +852,8 @@ module tb_hold;
     longint unsigned first_slot;
     longint unsigned turn_and_half;
     int              guard;
+    int              head_a;
+    int              head_b;
     cfg.slot_limit = 4'd8;
     ready_percent  = 0;
     turn_and_half  = 64'(NumSlots) * 384;
@@ -859,18 +873,22 @@ module tb_hold;
     idle(30);
 
     send(100000);
+    head_a = last_head;
     idle(14);
     if (together) begin
       send(90000);
+      head_b = last_head;
       idle(14);
       forward_train(turn_and_half, count, gap);
     end else begin
       forward_train(turn_and_half, 1, 0);
       idle(2);
       send(90000);
+      head_b = last_head;
       idle((gap > 14) ? gap : 14);
       forward_train(turn_and_half, count - 1, gap);
     end
+    expect_waiting(head_a, head_b, $sformatf("%0d turn steps", count));
     idle(40);
     ready_percent = 100;
 
@@ -898,6 +916,8 @@ module tb_hold;
   // order. max_hold is near its limit to give X and Y that S.
   task automatic test_turn_steps_order();
     longint unsigned turn_and_half;
+    int              head_x;
+    int              head_y;
     turn_and_half      = 64'(NumSlots) * 384;
     cfg.slot_limit     = 4'd8;
     cfg.late_tolerance = 20000;
@@ -914,8 +934,11 @@ module tb_hold;
       idle(14);
     end
     send(501500);
+    head_x = last_head;
     send(500500);
+    head_y = last_head;
     forward_step(turn_and_half, 60);
+    expect_waiting(head_x, head_y, "second turn step");
     for (int i = 0; i < 200; i++) begin
       send(longint'($urandom_range(300000, 30000)));
       idle(14);
