@@ -326,6 +326,15 @@ a frame judged before the last of those steps that waits in admission joins
 the queue, and a frame with a larger S that was already in a slot list can
 leave before it. This is a limit of the unit.
 
+Forward steps of less than a turn are not taken up at all, so nothing
+bounds how far several of them can carry schedule time while the loader is
+busy. Once held frames lie about four turns behind schedule time, their
+keys and the loader's position alias. ``hold_small_steps`` sends five steps
+of 0.9 turns during the sweep after a step of 1.5 turns. Run with a longer
+limit, the last frame held before the steps left 413,546 cycles (1.15 ms)
+after the last step, long after ``max_hold``. The test is listed as known to
+fail.
+
 Sorter
 ^^^^^^
 
@@ -823,6 +832,10 @@ cycles have passed since the model last changed them.
      - the same with the steps after the first back to back, one a cycle
    * - ``hold_turn_burst_8``, ``_16``
      - all steps back to back, with A and B both judged before the first
+   * - ``hold_small_steps``
+     - a step of 1.5 turns and five steps of 0.9 turns 140 cycles apart
+       during its sweep. Every held frame must leave within 60,000 cycles
+       of the last step. Known to fail (see wheel and loader).
    * - ``hold_turn_steps_order``
      - two steps of 1.5 turns about 3,100 cycles apart, the second during the
        sweep of the first, with 200 frames judged between them and two more

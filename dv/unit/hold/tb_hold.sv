@@ -945,6 +945,42 @@ module tb_hold;
     end
   endtask
 
+  // A step of 1.5 turns, then five steps of 0.9 turns during its sweep, 4.5
+  // turns in all. Every frame held before them must leave within 60,000
+  // cycles of the last step, in S order.
+  task automatic test_small_steps();
+    longint unsigned turn_and_half;
+    longint unsigned most_of_turn;
+    int              guard;
+    turn_and_half  = 64'(NumSlots) * 384;
+    most_of_turn   = 64'(NumSlots) * 230;
+    cfg.slot_limit = 4'd8;
+    step_window    = 60000;
+
+    for (int i = 0; i < 40; i++) begin
+      send(longint'($urandom_range(100000, 2000)));
+      idle(3);
+    end
+    forward_step(turn_and_half);
+    for (int k = 0; k < 5; k++) begin
+      idle(100);
+      forward_step(most_of_turn);
+    end
+    guard = 0;
+    while (frames.size() != 0 && guard < 60000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (frames.size() != 0) begin
+      $display("ERROR: small steps expected every frame gone within 60000 cycles seen %0d held",
+               frames.size());
+      errors++;
+      $finish;
+    end
+    idle(20000);
+    test_random(100);
+  endtask
+
   // Reset in mid-traffic, then a frame offered in the first cycle of
   // init_done. Frames held at the reset are lost with the unit's state.
   task automatic test_reset();
@@ -1164,6 +1200,7 @@ module tb_hold;
         test_turn_steps(count, gap, $test$plusargs("together"));
       end
       "turn_steps_order": test_turn_steps_order();
+      "small_steps": test_small_steps();
       default: begin
         $display("ERROR: test expected a known name seen %s", test);
         errors++;
