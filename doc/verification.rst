@@ -71,7 +71,9 @@ Monitors on all four streams rebuild frames from the beats that were
 transferred and check the AXI4-Stream rules (stable beats until the
 handshake, no tvalid gap inside a frame, contiguous tkeep). A time monitor
 follows ``time_o`` every cycle and keeps schedule time as local time plus
-the sum of the backward steps it has seen.
+the sum of the backward steps it has seen. It also adds up every forward
+move of schedule time, loads included, in a 112-bit count that never
+wraps.
 
 Reference model
 ---------------
@@ -95,7 +97,9 @@ Radio to Ethernet
    The model applies the radio precedence through the sequence window and
    hold. The window model keeps the highest number, a 64-bit history and
    the run of out-of-window frames per stream, and counts gaps and
-   resynchronizations. Hold computes R = ingress + BRIDGE_DELAY and
+   resynchronizations. It takes slice numbers for SEQ_TIMEOUT from the
+   never-wrapping count of the time monitor, so the timeout is exact for a
+   silence of any length, as the specification requires. Hold computes R = ingress + BRIDGE_DELAY and
    S = R + offset(R) with the boundary records of backward steps. Frames
    of a class are sent in order, held frames are checked against S, and
    every Sync leaves with correctionField + (egress - ingress), where
@@ -242,6 +246,16 @@ Tests
        and blocks the port while the shared pool holds two jumbos and 43
        filler cells. No scheduled frame may be refused.
      - class-7 cells (model), least free cells, refusals
+   * - seq_timeout_load
+     - With SEQ_TIMEOUT at 16 slices, a stream restarts at number 0 after
+       40 in order, 15 slices and 61.5 us after its last accepted frame
+       (a duplicate) and after 16 slices (a new base). Then the time base
+       is loaded so that schedule time moves forward by 2^48 ns plus 3
+       slices, one alias period of a 32-bit slice difference, and once by
+       five such periods, while held and unheld streams are silent. Their
+       restarts at 0 must be accepted as after a timeout. SEQ_RESYNC and
+       the duplicate counter are read around every restart.
+     - elapsed slices, also modulo 2^32
    * - gates_switch
      - A 20 us list from a base in the past, then a switch to a 12 us list
        on another grid while held frames (class 7) and best effort of

@@ -70,6 +70,8 @@ class abt_time_monitor;
   abt_tb_time_t now;
   abt_tb_time_t previous;
   abt_tb_time_t sched_offset;
+  abt_tb_time_t sched_last;
+  bit [111:0] sched_wide;
   abt_tb_time_t increment = abt_tb_time_t'(64'd182_059);
   bit running;
   bit expect_load;
@@ -92,6 +94,14 @@ class abt_time_monitor;
 
   function abt_tb_time_t sched(abt_tb_time_t local_time);
     return local_time + sched_offset;
+  endfunction
+
+  // Schedule time with 32 more bits above the nanoseconds, so that it never wraps. A value
+  // within 2^63 ns of the last sample is placed by its signed distance from it.
+  function bit [111:0] sched_extended(abt_tb_time_t sched_value);
+    abt_tb_time_t distance;
+    distance = sched_value - sched_last;
+    return sched_wide + {{32{distance[79]}}, distance};
   endfunction
 
   task run();
@@ -129,7 +139,9 @@ class abt_time_monitor;
           expect_step = 0;
           expect_load = 0;
         end
+        sched_wide = sched_extended(sched(now));
       end
+      sched_last = sched(now);
       previous = now;
       running = 1;
     end

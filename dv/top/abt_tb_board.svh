@@ -461,7 +461,7 @@ class abt_r2e_board;
     // The window model assumes the frame was admitted; a refusal shows up as a later mismatch
     if (e.fate == FateMaybe && e.stream != StreamNone) stream_maybe++;
     if (e.stream != StreamNone) begin
-      if (seq.check(e.stream, e.seq, now, reason) == FateDrop) begin
+      if (seq.check(e.stream, e.seq, tmon.sched_extended(now), reason) == FateDrop) begin
         counts.exact[reason]++;
         abt_cover::hit({"r2e_drop_", reason.name()});
         return;

@@ -175,7 +175,7 @@ class abt_seq_state;
   bit [63:0] history;
   int unsigned run;
   int unsigned span;
-  bit [31:0] last_slice;
+  bit [79:0] last_slice;
 endclass
 
 class abt_seq_model;
@@ -201,14 +201,16 @@ class abt_seq_model;
     s.span = 0;
   endfunction
 
-  // Rules in the order of the window table; FateDrop comes with the reason
-  function abt_fate_e check(int stream, bit [15:0] seq, abt_tb_time_t now, output abt_drop_e drop);
+  // Rules in the order of the window table; FateDrop comes with the reason. The time is
+  // schedule time extended so that it never wraps, which makes the timeout exact for a
+  // silence of any length.
+  function abt_fate_e check(int stream, bit [15:0] seq, bit [111:0] now, output abt_drop_e drop);
     abt_seq_state s;
     bit [15:0] ahead;
     bit [15:0] behind;
-    bit [31:0] slice;
+    bit [79:0] slice;
     s = streams[stream];
-    slice = now[63:32];
+    slice = now[111:32];
     drop = DropDuplicate;
     ahead = seq - s.high;
     behind = s.high - seq;
@@ -225,7 +227,7 @@ class abt_seq_model;
       s.history = ahead >= 64 ? 64'h1 : ((s.history << ahead) | 64'h1);
       s.high = seq;
       s.span = s.span + ahead > 63 ? 63 : s.span + ahead;
-    end else if (cfg.seq_timeout != 0 && slice - s.last_slice >= 32'(cfg.seq_timeout)) begin
+    end else if (cfg.seq_timeout != 0 && slice - s.last_slice >= 80'(cfg.seq_timeout)) begin
       resyncs++;
       abt_cover::hit("seq_timeout");
       rebase(s, seq);

@@ -13,4 +13,5 @@ package abt_tb_pkg;
   `include "abt_tb_env.svh"
   `include "abt_tb_tests.svh"
   `include "abt_tb_tests_closure.svh"
+  `include "abt_tb_tests_seq.svh"
 endpackage

@@ -316,6 +316,7 @@ class abt_tests;
       "hop_time_changes": test_hop_time_changes();
       "hop_gptp": test_hop_gptp();
       "hop_sched_reserve": test_hop_sched_reserve();
+      "seq_timeout_load": test_seq_timeout_load();
       "held_floor_record": test_hold_floor_record();
       "gates_switch": test_gates_switch();
       "gates_jumbo_switch": test_gates_jumbo_switch();
@@ -333,5 +334,12 @@ class abt_tests;
   extern task test_hold_floor_record();
   extern task send_held(int count, longint low_ns, longint high_ns);
   extern task backward_step(abt_block_env env);
+  extern task test_seq_timeout_load();
+  extern function abt_frame numbered_frame(int index, bit [15:0] number);
+  extern function bit [79:0] slice_now();
+  extern task wait_slice_offset(longint unsigned offset_ns);
+  extern task send_runs(int streams[$], longint unsigned offset_ns, output bit [79:0] slice);
+  extern task restart(int streams[$], bit expired, string what);
+  extern task silence_over_load(int streams[$], longint jump_ns, string what);
   `include "abt_tb_tests_gates.svh"
 endclass
