@@ -246,6 +246,18 @@ Tests
        and blocks the port while the shared pool holds two jumbos and 43
        filler cells. No scheduled frame may be refused.
      - class-7 cells (model), least free cells, refusals
+   * - hop_sched_bunch
+     - hop_sched_reserve with scheduled frames bunched at the sending end.
+       In every third 140 us period a 9,212-byte best-effort frame of class
+       1 enters A's ``s_eth``, and the scheduled frames due while it is on
+       the wire follow it back to back, so about 26 of them carry stamps
+       within 1.9 us. B's jumbo of the next period is stamped 300 ns ahead
+       of the first of them, so at B the bunch and the frames due after it
+       wait behind that jumbo while the shared pool is full. B's class 1
+       has a shared limit of 100 cells, so B refuses the sender's jumbos.
+       No scheduled frame may be refused.
+     - class-7 cells per period (model), frames in each bunch and behind
+       each aligned jumbo, refusals
    * - seq_timeout_load
      - With SEQ_TIMEOUT at 16 slices, a stream restarts at number 0 after
        40 in order, 15 slices and 61.5 us after its last accepted frame
@@ -459,6 +471,18 @@ tests are hop_constant_delay (264 s) and hop_time_changes (216 s).
        best-effort frames refused, at least 151 free cells, six jumbo
        blocks with 131 scheduled frames queued behind them, largest
        release delay 2,632 cycles
+   * - hop_sched_bunch
+     - fail (known)
+     - 38 of 3,001 scheduled frames refused by B's buffer, 19 at each of
+       the two aligned blocks inside the traffic. Bunches of 26 and 26
+       frames at A, 52 and 51 frames queued behind B's aligned jumbos.
+       Class 7 needs up to 1,610 cells by the model, 40 more than its
+       reservation, and at least 145 cells were free
+   * - seq_timeout_load
+     - pass
+     - restart after 15 slices dropped as a duplicate, after 16 accepted,
+       restarts after loads of 4,294,967,300 and 21,474,836,484 slices
+       (4 modulo 2^32) accepted as new bases
    * - gates_switch, gates_step, hop_gates
      - pass
      - run with ``--only``: 389, 313 and 388 frames inside their windows,
@@ -510,6 +534,19 @@ against two altered copies of the hold model, one without the floor and
 one that retires a record at its boundary plus its own offset,
 held_floor_record fails on frames that the block dropped as late and the
 altered model expected on ``m_eth``.
+
+hop_sched_bunch and seq_timeout_load were run alone in the same way.
+hop_sched_bunch fails because the class-7 reservation of 1,570 cells does
+not cover frames that reach the sending end bunched behind a jumbo. The
+model's peak of 1,610 cells is exact only up to the first refusal, because
+refused held frames stay in its count until the end of the run. With
+``+class7_reserve=1610`` (R2E_QUOTA[7] written at B) the same run releases
+every scheduled frame at a model peak of 1,610 cells. The bunch moves
+7.39 us x 2.809 frames/us = 20.75 frames into the window that B must hold,
+so the reservation this case needs is 1,612 cells (805.6 frames in
+279.39 us). Run against a copy of the window model that takes the timeout
+difference modulo 2^32 slices, seq_timeout_load fails on the 16 frames
+after the two loads, which that model expects to be duplicates.
 
 Stimulus files
 --------------

@@ -31,6 +31,9 @@ class abt_class_peak;
   virtual abt_ctl_if ctl;
   int most;
   bit running;
+  longint unsigned origin_ps;
+  longint unsigned window_ps;
+  int window_most[$];
 
   function new(abt_quota_model quota, int tclass, virtual abt_ctl_if ctl);
     this.quota = quota;
@@ -42,6 +45,12 @@ class abt_class_peak;
     running = 1;
     while (running) begin
       if (quota.used[tclass] > most) most = quota.used[tclass];
+      if (window_ps != 0 && $time >= origin_ps) begin
+        int index;
+        index = int'(($time - origin_ps) / window_ps);
+        while (window_most.size() <= index) window_most.push_back(0);
+        if (quota.used[tclass] > window_most[index]) window_most[index] = quota.used[tclass];
+      end
       @(ctl.cb);
     end
   endtask
@@ -52,6 +61,7 @@ class abt_jumbo_watch;
   mailbox #(abt_frame) frames;
   int unsigned jumbos;
   int unsigned queued_behind;
+  int unsigned behind_jumbo[int unsigned];
 
   function new(abt_stream_monitor monitor);
     frames = monitor.subscribe();
@@ -62,13 +72,17 @@ class abt_jumbo_watch;
     longint unsigned jumbo_end_ps;
     longint unsigned previous_end_ps;
     bit in_backlog;
+    int unsigned jumbo_uid;
     forever begin
       frames.get(f);
       if (f.len() >= 9212) begin
         jumbos++;
         in_backlog = 1;
+        if (!abt_get_tag(f.data, f.len(), jumbo_uid)) jumbo_uid = 0;
+        behind_jumbo[jumbo_uid] = 0;
       end else if (f.len() == 65 && in_backlog && f.first_ps < previous_end_ps + 100_000) begin
         queued_behind++;
+        behind_jumbo[jumbo_uid]++;
       end else begin
         in_backlog = 0;
       end
@@ -208,6 +222,199 @@ task abt_tests::test_hop_sched_reserve();
                  $sformatf("%0d, %0d frames queued behind", watch.jumbos, watch.queued_behind));
   abt_log::check(receiver.r2e.counts.maybe[DropNoBuffer] > 0, "held best effort refused at B for want of buffer",
                  "at least one, so the shared pool was full", "none");
+endtask
+
+// hop_sched_reserve with scheduled frames bunched at the sending end. In every third period
+// a best-effort jumbo enters A's s_eth at 112 us, and the scheduled frames due while it is on
+// the wire follow it back to back, so about 21 of them carry stamps within 1.5 us. B's jumbo
+// of the next period is stamped to be due just before the first of them. It blocks B's m_eth
+// while the bunch and the frames due after it fall due, so class 7 at B must hold a window of
+// 272 us plus one jumbo of stamps with the bunch inside it.
+//
+// The sender's jumbo is of class 1, and B gives class 1 a shared limit below one jumbo, so B
+// refuses it every time and B's pool keeps the pattern of hop_sched_reserve.
+task abt_tests::test_hop_sched_bunch();
+  abt_block_env sender;
+  abt_block_env receiver;
+  longint unsigned period_ps;
+  longint unsigned jumbo_wire_ps;
+  longint unsigned lead_ps;
+  longint unsigned sender_jumbo_ps;
+  longint transit_ns;
+  int bridge_delay;
+  int period;
+  int scheduled_sent;
+  int jumbo_sent;
+  int filler_sent;
+  int aligned;
+  int class7_reserve;
+  bit [15:0] jumbo_seq;
+  longint unsigned scheduled_bytes;
+  longint unsigned filler_bytes;
+  longint unsigned start_ps;
+  longint unsigned next_jumbo_ps;
+  abt_frame bunch_head;
+  bit want_head;
+  abt_frame sender_jumbos[$];
+  abt_frame scheduled[$];
+  int unsigned aligned_uids[$];
+  abt_free_sampler sampler;
+  abt_class_peak peak;
+  abt_jumbo_watch watch;
+
+  sender = envs[0];
+  receiver = envs[1];
+  period_ps = 140_000_000;
+  jumbo_wire_ps = longint'(9212 + 24) * 800;
+  lead_ps = 300_000;
+  foreach (modems[i]) begin
+    modems[i].delay_min_ns = 20_000;
+    modems[i].delay_max_ns = 20_000;
+    modems[i].rate_change_period_ns = 0;
+  end
+
+  // streams 0 to 15 scheduled, 16 to 19 held best effort, class 1 refused at B
+  hop_setup(16);
+  for (int i = 16; i < 20; i++) begin
+    abt_frame_spec spec;
+    spec = traffic.stream_spec(i, 60);
+    foreach (envs[e]) envs[e].add_stream(i, spec.da, spec.vlan, spec.vid, 0, 1);
+  end
+  receiver.write(RegR2eQuota + 4, {4'h0, 12'd100, 4'h0, 12'd0});
+  if ($value$plusargs("class7_reserve=%d", class7_reserve))
+    receiver.write(RegR2eQuota + 4 * 7, {4'h0, 12'd2047, 4'h0, 12'(class7_reserve)});
+  receiver.r2e.protect_class = 7;
+
+  envs[0].eth_source.queue.put(traffic.make(traffic.stream_spec(0, 65)));
+  while (receiver.r2e.held.size() == 0) cycles(16);
+  transit_ns = abt_time_diff_ns(receiver.r2e.held[0].arrival_sched, receiver.r2e.held[0].ingress);
+  drain(400_000);
+  bridge_delay = 272_000 + int'(transit_ns);
+  foreach (envs[e]) envs[e].write(RegBridgeDelay, bridge_delay);
+  abt_log::figure("transit_ns", $sformatf("%0d", transit_ns));
+  abt_log::figure("BRIDGE_DELAY", $sformatf("%0d ns, a hold range of %0d ns", bridge_delay,
+                                              bridge_delay - int'(transit_ns)));
+
+  // B's jumbo enters at the start of the next period with the transit of a lone frame
+  sender_jumbo_ps = period_ps - jumbo_wire_ps - longint'(transit_ns) * 1000 + lead_ps;
+
+  sampler = new(receiver, RegR2eFreeCells);
+  peak = new(receiver.r2e.quota, 7, receiver.ctl);
+  peak.origin_ps = $time;
+  peak.window_ps = period_ps;
+  watch = new(receiver.eth_out_monitor);
+  fork
+    sampler.run();
+    peak.run();
+    watch.run();
+  join_none
+
+  scheduled_sent = 0;
+  jumbo_sent = 0;
+  filler_sent = 0;
+  aligned = 0;
+  scheduled_bytes = 0;
+  filler_bytes = 0;
+  jumbo_seq = 16'(rng.below(65536));
+  start_ps = $time;
+  next_jumbo_ps = start_ps;
+  period = -1;
+  want_head = 0;
+  bunch_head = null;
+  while (scheduled_sent < frames) begin
+    longint unsigned into_period_ps;
+    abt_frame f;
+    into_period_ps = ($time - start_ps) % period_ps;
+    f = null;
+    if ($time >= next_jumbo_ps) begin
+      abt_frame jumbo;
+      abt_tb_time_t stamp;
+      stamp = now_local(1) - abt_ns(transit_ns);
+      jumbo = traffic.make(traffic.stream_spec(16, 9212));
+      if (bunch_head != null) begin
+        abt_log::check(bunch_head.first_cycle != 0, "first bunched frame at A's s_eth", "sent", "still queued");
+        stamp = bunch_head.stamp - abt_ns(lead_ps / 1000);
+        aligned_uids.push_back(jumbo.uid);
+        bunch_head = null;
+      end
+      jumbo_seq++;
+      receiver.radio_source.queue.put(traffic.radio_frame(jumbo, stamp, jumbo_seq, 16));
+      next_jumbo_ps += period_ps;
+      period++;
+      jumbo_sent++;
+    end else if (period % 3 == 0 && into_period_ps >= sender_jumbo_ps && sender_jumbos.size() < period / 3 + 1) begin
+      abt_frame_spec spec;
+      spec = traffic.best_effort_spec(9212);
+      spec.vlan = 1;
+      spec.pcp = 1;
+      f = traffic.make(spec);
+      sender_jumbos.push_back(f);
+      want_head = 1;
+    end else if (scheduled_bytes * 8000 <= 64'd2_000 * longint'(($time - start_ps) / 1000 + 1)) begin
+      f = traffic.make(traffic.stream_spec(rng.below(16), 65));
+      scheduled.push_back(f);
+      if (want_head) bunch_head = f;
+      want_head = 0;
+      scheduled_bytes += 65 + 24;
+      scheduled_sent++;
+    end else if ($time - start_ps >= period_ps && into_period_ps >= 10_000_000 && into_period_ps < 110_000_000 &&
+                 filler_bytes * 8000 <= 64'd1_000 * longint'(($time - start_ps) / 1000 + 1)) begin
+      f = traffic.make(traffic.stream_spec(17 + rng.below(3), 60));
+      filler_bytes += 60 + 24;
+      filler_sent++;
+    end
+    if (f != null) envs[0].eth_source.queue.put(f);
+    else cycles(4);
+    while (envs[0].eth_source.queue.num() > 2) cycles(4);
+  end
+  drain(700_000);
+  sampler.running = 0;
+  peak.running = 0;
+  cycles(400);
+
+  report_hop();
+  receiver.r2e.report_release(0);
+  final_checks();
+
+  // bunches at A: scheduled frames stamped back to back after each sender jumbo
+  for (int j = 0; j < sender_jumbos.size(); j++) begin
+    int bunched;
+    abt_tb_time_t follows;
+    bunched = 0;
+    follows = sender_jumbos[j].stamp + abt_ns(jumbo_wire_ps / 1000);
+    for (int i = 0; i < scheduled.size(); i++) begin
+      if (abt_time_diff(scheduled[i].stamp, follows) < 0) continue;
+      if (abt_time_diff_ns(scheduled[i].stamp, follows) > 100) break;
+      bunched++;
+      follows = scheduled[i].stamp + abt_ns(89 * 8 / 10);
+    end
+    abt_log::figure($sformatf("A.bunch_%0d", j), $sformatf("%0d scheduled frames back to back behind the jumbo", bunched));
+    abt_log::check(bunched >= 15, $sformatf("bunch %0d at A's s_eth", j), "at least 15 frames", $sformatf("%0d", bunched));
+  end
+  for (int j = 0; j < aligned_uids.size(); j++) begin
+    int unsigned behind;
+    behind = watch.behind_jumbo.exists(aligned_uids[j]) ? watch.behind_jumbo[aligned_uids[j]] : 0;
+    abt_log::figure($sformatf("B.behind_aligned_jumbo_%0d", j), $sformatf("%0d scheduled frames", behind));
+    if (behind >= 30) aligned++;
+  end
+  abt_log::check(aligned > 0, "B's jumbo blocking a bunch", "at least one with 30 scheduled frames queued behind",
+                 $sformatf("%0d of %0d", aligned, aligned_uids.size()));
+
+  abt_log::figure("scheduled_frames", $sformatf("%0d offered, %0d released at B", scheduled_sent + 1,
+                                                 receiver.r2e.protect_sent));
+  abt_log::figure("held_best_effort", $sformatf("%0d jumbo and %0d filler frames offered", jumbo_sent, filler_sent));
+  abt_log::figure("B.r2e_class_7_cells_peak", $sformatf("%0d (model, reservation %0d)", peak.most,
+                                                         receiver.cfg.r2e_reserve[7]));
+  // The model keeps a refused held frame in its count until the end of the run, so only the
+  // peaks up to the first aligned block are exact
+  for (int i = 0; i < peak.window_most.size(); i++)
+    abt_log::figure($sformatf("B.r2e_class_7_cells_peak_period_%0d", i), $sformatf("%0d", peak.window_most[i]));
+  abt_log::figure("B.r2e_free_cells_min", $sformatf("%0d", sampler.least));
+  abt_log::figure("B.r2e_no_buffer_drops", $sformatf("%0d", receiver.r2e.counts.maybe[DropNoBuffer]));
+  abt_log::figure("B.jumbo_blocks", $sformatf("%0d jumbo frames, %0d scheduled frames sent back to back behind them",
+                                               watch.jumbos, watch.queued_behind));
+  abt_log::check(receiver.r2e.protect_sent == scheduled_sent + 1, "scheduled frames released at B",
+                 $sformatf("%0d", scheduled_sent + 1), $sformatf("%0d", receiver.r2e.protect_sent));
 endtask
 
 // Three backward steps of 100 us at the receiving block while held frames of four streams
