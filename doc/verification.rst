@@ -213,10 +213,15 @@ Tests
        modem errors and rate changes.
      - share within 2 cycles, misses, largest delay
    * - hop_line_rate
-     - Use case 3: both directions at 10 Gb/s with 2 Gb/s scheduled and
-       60 to 9,212-byte frames. No class-7 frame refused, drops only of
-       best effort.
+     - Use case 3: both directions at 10 Gb/s with 2 Gb/s scheduled,
+       best-effort frames of 60 to 9,212 bytes and scheduled frames of 60
+       to 1,514 bytes. No class-7 frame refused, drops only of best
+       effort.
      - offered rate, refusals
+   * - hop_line_rate_jumbo
+     - As hop_line_rate with scheduled frames of 60 to 9,212 bytes too,
+       the whole size range of use case 3.
+     - offered rate, scheduled frames over 1,514 bytes, refusals
    * - hop_line_rate_small
      - Use case 3 with scheduled frames of 65 port bytes (two cells each,
        the buffer's worst case) and the radio at 5 Gb/s, so best effort
@@ -456,6 +461,12 @@ tests are hop_constant_delay (264 s) and hop_time_changes (216 s).
      - pass
      - 2.0 Gb/s scheduled and 8.0 Gb/s best effort offered each way, no
        class-7 frame refused, largest release delay 2,637 cycles
+   * - hop_line_rate_jumbo
+     - pass
+     - run with ``--only``: 2.0 Gb/s scheduled and 8.0 Gb/s best effort
+       offered each way, 41 scheduled frames over 1,514 bytes, 195 held
+       frames released and no class-7 frame refused, 19 best-effort
+       frames refused, largest release delay 2,590 cycles
    * - hop_time_changes, hop_gptp
      - pass
      - two backward and two forward steps seen, largest hold 335,318 ns

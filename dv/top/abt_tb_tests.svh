@@ -97,6 +97,7 @@ class abt_tests;
   abt_rng rng;
   longint unsigned start_cycle;
   longint unsigned init_cycles;
+  int unsigned scheduled_jumbo_frames;
 
   function new(virtual abt_ctl_if ctl);
     this.ctl = ctl;

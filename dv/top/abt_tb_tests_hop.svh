@@ -20,6 +20,7 @@
         len = scheduled_len != 0 ? scheduled_len : traffic.random_len(60, scheduled_len_max);
         f = traffic.make(traffic.stream_spec(first_stream + rng.below(streams), len));
         scheduled_bytes += len + 24;
+        if (len > 1514) scheduled_jumbo_frames++;
       end else begin
         len = best_effort_len != 0 ? best_effort_len : traffic.random_len();
         f = traffic.make(traffic.best_effort_spec(len));
@@ -88,6 +89,9 @@
   // Use case 3: both directions at line rate with 2 Gb/s scheduled
   task test_hop_line_rate(bit small_frames);
     int count;
+    int scheduled_len_max;
+    scheduled_len_max = 1514;
+    void'($value$plusargs("sched_len_max=%d", scheduled_len_max));
     modems[0].rate_change_period_ns = 0;
     modems[1].rate_change_period_ns = 0;
     hop_setup(16);
@@ -104,14 +108,18 @@
     end
     count = frames;
     fork
-      offer_load(0, count, 16, 2_000, 8_000, small_frames ? 65 : 0, 0);
-      offer_load(1, count, 16, 2_000, 8_000, small_frames ? 65 : 0, 0);
+      offer_load(0, count, 16, 2_000, 8_000, small_frames ? 65 : 0, 0, 0, scheduled_len_max);
+      offer_load(1, count, 16, 2_000, 8_000, small_frames ? 65 : 0, 0, 0, scheduled_len_max);
     join
     drain(700_000);
     report_hop();
     foreach (envs[i]) begin
       abt_log::figure($sformatf("%s.e2r_best_effort_refused", envs[i].name), $sformatf("%0d", envs[i].e2r.maybe_dropped));
       envs[i].r2e.report_release(0);
+    end
+    if (scheduled_len_max > 1514) begin
+      abt_log::figure("scheduled_frames_over_1514_bytes", $sformatf("%0d", scheduled_jumbo_frames));
+      abt_log::check(scheduled_jumbo_frames > 0, "scheduled frames over 1,514 bytes offered", "at least one", "none");
     end
     final_checks();
   endtask
