@@ -304,6 +304,40 @@ Tests
 The CI list is ``dv/top/tests.list``. ``dv/top/long/tests.list`` holds the
 longer runs of the line-rate tests and of hop_sched_reserve.
 
+Each acceptance figure of the requirements' use cases is measured at the
+top level by these tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 40
+
+   * - Use case
+     - Acceptance
+     - Tests
+   * - 1
+     - 99.9% of 100,000 scheduled frames on an idle port and open gate
+       start within 2 cycles of their release time, none later than one
+       maximum frame plus 2 cycles, and misses are printed
+     - ``make test-long-hop`` (100,000 frames or more),
+       hop_constant_delay, and the bound in every test with held frames
+       (corner_jumbo_block stresses it)
+   * - 2
+     - every bad frame in exactly one drop counter, good frames unaffected,
+       2,048 free cells after the drain, no hang
+     - bad_radio. Every traffic test compares all counters and both
+       free-cell counts after its drain, and the watchdog fails a hang.
+   * - 3
+     - no scheduled frame lost, drops only of best effort over quota
+     - hop_line_rate, hop_line_rate_small, hop_line_rate_jumbo,
+       hop_sched_reserve, hop_sched_bunch (known)
+   * - 4
+     - order kept, and no frame held beyond MAX_HOLD plus one slot, with
+       trim and 100 us steps while frames are held
+     - hop_time_changes, corner_backward_step, held_floor_record
+   * - 5
+     - every Sync correctionField equal to the model's residence time
+     - hop_gptp and gptp, both also decoded by tshark
+
 Use case 1 runs at full size with ``make test-long-hop``.
 ``dv/run_shards.py`` builds the hop testbench with ``-O3`` and runs
 hop_constant_delay as eight shards of seeds 101 to 108, each with 14,000

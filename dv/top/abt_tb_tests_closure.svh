@@ -226,7 +226,8 @@ endtask
 
 // hop_sched_reserve with scheduled frames bunched at the sending end. In every third period
 // a best-effort jumbo enters A's s_eth at 112 us, and the scheduled frames due while it is on
-// the wire follow it back to back, so about 21 of them carry stamps within 1.5 us. B's jumbo
+// the wire follow it back to back. With those due while the bunch itself goes out, about 26
+// frames carry stamps within 1.9 us. B's jumbo
 // of the next period is stamped to be due just before the first of them. It blocks B's m_eth
 // while the bunch and the frames due after it fall due, so class 7 at B must hold a window of
 // 272 us plus one jumbo of stamps with the bunch inside it.
@@ -285,7 +286,7 @@ task abt_tests::test_hop_sched_bunch();
     receiver.write(RegR2eQuota + 4 * 7, {4'h0, 12'd2047, 4'h0, 12'(class7_reserve)});
   receiver.r2e.protect_class = 7;
 
-  envs[0].eth_source.queue.put(traffic.make(traffic.stream_spec(0, 65)));
+  sender.eth_source.queue.put(traffic.make(traffic.stream_spec(0, 65)));
   while (receiver.r2e.held.size() == 0) cycles(16);
   transit_ns = abt_time_diff_ns(receiver.r2e.held[0].arrival_sched, receiver.r2e.held[0].ingress);
   drain(400_000);
@@ -295,7 +296,7 @@ task abt_tests::test_hop_sched_bunch();
   abt_log::figure("BRIDGE_DELAY", $sformatf("%0d ns, a hold range of %0d ns", bridge_delay,
                                               bridge_delay - int'(transit_ns)));
 
-  // B's jumbo enters at the start of the next period with the transit of a lone frame
+  // B's next jumbo, stamped just ahead of the bunch, then arrives with the transit of a lone frame
   sender_jumbo_ps = period_ps - jumbo_wire_ps - longint'(transit_ns) * 1000 + lead_ps;
 
   sampler = new(receiver, RegR2eFreeCells);
@@ -363,9 +364,9 @@ task abt_tests::test_hop_sched_bunch();
       filler_bytes += 60 + 24;
       filler_sent++;
     end
-    if (f != null) envs[0].eth_source.queue.put(f);
+    if (f != null) sender.eth_source.queue.put(f);
     else cycles(4);
-    while (envs[0].eth_source.queue.num() > 2) cycles(4);
+    while (sender.eth_source.queue.num() > 2) cycles(4);
   end
   drain(700_000);
   sampler.running = 0;
