@@ -98,6 +98,7 @@ class abt_tests;
   longint unsigned start_cycle;
   longint unsigned init_cycles;
   int steps_written;
+  int unsigned scheduled_jumbo_frames;
 
   function new(virtual abt_ctl_if ctl);
     this.ctl = ctl;
@@ -317,6 +318,8 @@ class abt_tests;
       "hop_time_changes": test_hop_time_changes();
       "hop_gptp": test_hop_gptp();
       "hop_sched_reserve": test_hop_sched_reserve();
+      "hop_sched_bunch": test_hop_sched_bunch();
+      "seq_timeout_load": test_seq_timeout_load();
       "held_floor_record": test_hold_floor_record();
       "gates_switch": test_gates_switch();
       "gates_jumbo_switch": test_gates_jumbo_switch();
@@ -352,5 +355,13 @@ class abt_tests;
   extern task test_steps_close_pair();
   extern task test_steps_mixed();
   extern task test_steps_edge();
+  extern task test_hop_sched_bunch();
+  extern task test_seq_timeout_load();
+  extern function abt_frame numbered_frame(int index, bit [15:0] number);
+  extern function bit [79:0] slice_now();
+  extern task wait_slice_offset(longint unsigned offset_ns);
+  extern task send_runs(int streams[$], longint unsigned offset_ns, output bit [79:0] slice);
+  extern task restart(int streams[$], bit expired, string what);
+  extern task silence_over_load(int streams[$], longint jump_ns, string what);
   `include "abt_tb_tests_gates.svh"
 endclass
