@@ -644,45 +644,45 @@ held_floor_record fails on frames that the block dropped as late and the
 altered model expected on ``m_eth``.
 
 The five step tests were run alone with seed 1 (``python3 dv/run_tests.py
---list dv/top/tests.list --only NAME``), against the hold unit of this tree
-and against the hold unit that takes turn steps up one at a time, which
-waits with a turn step that comes while an earlier one is handled and
-marks waiting frames stale with a sticky bit.
+--list dv/top/tests.list --only NAME``), against this tree and against the
+hold unit before it took turn steps up one at a time (a 3-bit count of
+turn steps, and a second turn step during a sweep started another sweep
+after the first one's queue).
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 16 16 50
+   :widths: 18 14 14 54
 
    * - Test
      - This tree
-     - Turn steps one at a time
+     - Earlier hold
      - Figures
    * - steps_forward_many
-     - fail (known)
      - pass
-     - This tree: from 56 us after the three 3-turn steps, admission
-       stalls for about 190 us, 75 frames are refused as no buffer with
-       1,927 cells free and 15 are dropped as late, and frames admitted
-       after the steps leave up to 6,731 cycles after S and out of S order.
-       With the change: 722 held frames offered, 484 passed over by a step
-       and released at most 568 cycles after it, 206 on an idle port all
-       within 2 cycles, one late drop.
+     - fail
+     - This tree: 722 held frames offered, 484 passed over by a step and
+       released at most 568 cycles after it, 206 on an idle port all
+       within 2 cycles, one late drop. Earlier hold: from 56 us after the
+       three 3-turn steps, admission stalled for about 190 us, 75 frames
+       were refused as no buffer with 1,927 cells free and 15 dropped as
+       late, and frames admitted after the steps left up to 6,731 cycles
+       after S and out of S order.
    * - steps_epoch_alias
-     - fail (known)
      - pass
-     - This tree: frames passed over by the first run leave 43,268 cycles
-       after its first step, the second run makes ``a_release_order`` and
-       ``a_sorter_order`` fail, 12 frames leave ``m_eth`` twice, 180 never
-       leave, and 30 cells are missing after the drain. With the change:
-       374 passed over, released at most 2,224 cycles after the step, 24
-       frames refused as no buffer and 26 dropped as late while admission
-       was stalled.
+     - fail
+     - This tree: 374 passed over, released at most 2,224 cycles after the
+       step, 24 frames refused as no buffer and 26 dropped as late while
+       admission was stalled. Earlier hold: frames passed over by the first
+       run left 43,268 cycles after its first step, the second run made
+       ``a_release_order`` and ``a_sorter_order`` fail, 12 frames left
+       ``m_eth`` twice, 180 never left, and 30 cells were missing after
+       the drain.
    * - steps_close_pair
      - pass
      - pass
      - 889 to 890 frames passed over, at most 1,759 cycles after the step,
-       none reordered between close steps, 1 and 4 frames refused as no
-       buffer while admission was stalled
+       none reordered between close steps, 4 frames (1 with the earlier
+       hold) refused as no buffer while admission was stalled
    * - steps_mixed
      - pass
      - pass
@@ -694,10 +694,6 @@ marks waiting frames stale with a sticky bit.
      - 24 edge frames, every step landed in its cycle with the predicted T0
        and T1, passed-over frames released at most 3,390 cycles after the
        step (the walk after the 300 us step)
-
-With seed 2 (``+seed=2`` on the test's line), steps_close_pair and
-steps_mixed also pass against this tree, and steps_forward_many and
-steps_epoch_alias pass against the changed hold unit.
 
 hop_sched_bunch and seq_timeout_load were run alone in the same way.
 hop_sched_bunch fails because the class-7 reservation of 1,570 cells does
