@@ -695,6 +695,9 @@ after the first one's queue).
        and T1, passed-over frames released at most 3,390 cycles after the
        step (the walk after the 300 us step)
 
+All five also pass against this tree with seed 2 (``+seed=2`` added to the
+test's plusargs).
+
 hop_sched_bunch and seq_timeout_load were run alone in the same way.
 hop_sched_bunch fails because the class-7 reservation of 1,570 cells does
 not cover frames that reach the sending end bunched behind a jumbo. The
