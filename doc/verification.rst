@@ -330,7 +330,7 @@ Tests
    * - steps_close_pair
      - Six pairs of forward steps of one to 19 turns, 1, 2, 5, 10, 15 and
        20 us apart, with frames judged between them.
-     - frames reordered between close steps
+     - frames passed over, longest wait after a step
    * - steps_mixed
      - Backward steps of 100, 150 and 50 us at this block alone, each
        undone later by a forward step at this block alone, and forward
@@ -440,9 +440,8 @@ The step tests (``steps_*``) check more:
   bound, instead of one step size.
 * A frame due just before a step that starts after it is measured in
   cycles, without the step.
-* Frames that may have been judged between two forward steps of a turn or
-  more less than 12,000 cycles apart may leave out of order among
-  themselves, as the hold section states. They are counted.
+* Frames due in the same nanosecond may leave in either order, because the
+  sorter key has whole nanoseconds.
 
 Gate windows
 ------------
@@ -681,8 +680,8 @@ after the first one's queue).
      - pass
      - pass
      - 889 to 890 frames passed over, at most 1,759 cycles after the step,
-       none reordered between close steps, 4 frames (1 with the earlier
-       hold) refused as no buffer while admission was stalled
+       all in S order, 4 frames (1 with the earlier hold) refused as no
+       buffer while admission was stalled
    * - steps_mixed
      - pass
      - pass

@@ -336,7 +336,6 @@ class abt_r2e_board;
   longint step_burst_ns = 60_000;
   longint step_release_cycles = 12_000;
   longint sweep_cycles = 9_000;
-  abt_expect last_release_expect[int];
   abt_expect last_class_release[int];
   longint unsigned last_class_release_cycle[int];
   longint unsigned out_first_cycle[$];
@@ -344,7 +343,6 @@ class abt_r2e_board;
   longint unsigned step_alternatives;
   longint unsigned overtaken_released;
   longint max_overtaken_wait;
-  longint unsigned close_step_reorders;
   longint unsigned class_order_checked;
 
   function new(string name, abt_cfg cfg, abt_time_monitor tmon, abt_stream_monitor in_monitor,
@@ -379,7 +377,6 @@ class abt_r2e_board;
     foreach (maybe_unseen[i]) maybe_unseen[i] = 0;
     gate_alternatives = 0;
     step_alternatives = 0;
-    last_release_expect.delete();
     last_class_release.delete();
     last_class_release_cycle.delete();
     out_first_cycle = {};
@@ -777,20 +774,6 @@ class abt_r2e_board;
                      $sformatf("%0d cycles", wait_cycles));
   endfunction
 
-  // Both frames may have been judged between two forward steps of a turn or more that came
-  // close together, where hold does not keep their order
-  function bit close_steps_between(abt_expect a, abt_expect b);
-    for (int k = 1; k < tmon.jump_cycle.size(); k++) begin
-      if (tmon.jump_cycle[k] - tmon.jump_cycle[k-1] > step_release_cycles) continue;
-      if (abt_time_diff_ns(tmon.jump_to[k-1], tmon.jump_from[k-1]) < TurnNs) continue;
-      if (abt_time_diff_ns(tmon.jump_to[k], tmon.jump_from[k]) < TurnNs) continue;
-      if (a.steps_seen <= k && a.steps_seen + a.steps_pending >= k && b.steps_seen <= k &&
-          b.steps_seen + b.steps_pending >= k)
-        return 1;
-    end
-    return 0;
-  endfunction
-
   // Held frames of one class share an egate queue, so they leave in S order across streams
   function void check_class_order(abt_expect e, abt_frame f);
     int c;
@@ -803,13 +786,9 @@ class abt_r2e_board;
       if (longint'(e.release_sched[79:16] - previous.release_sched[79:16]) < 0) begin
         if (abt_time_diff_ns(previous.release_sched, e.arrival_sched) > 716 &&
             e.commit_cycle + 200 < last_class_release_cycle[c]) begin
-          if (close_steps_between(e, previous)) begin
-            close_step_reorders++;
-            abt_cover::hit("release_reordered_between_close_steps");
-          end else
-            abt_log::error($sformatf("%s class %0d time order at uid %0d stream %0d", name, c, e.uid, e.stream),
-                           $sformatf("S after %s (uid %0d)", abt_time_str(previous.release_sched), previous.uid),
-                           abt_time_str(e.release_sched));
+          abt_log::error($sformatf("%s class %0d time order at uid %0d stream %0d", name, c, e.uid, e.stream),
+                         $sformatf("S after %s (uid %0d)", abt_time_str(previous.release_sched), previous.uid),
+                         abt_time_str(e.release_sched));
         end
         return;
       end
@@ -838,12 +817,8 @@ class abt_r2e_board;
       // for its way to egate plus egate's 160 ns commit lead.
       if (abt_time_diff_ns(last_release_sched[e.stream], e.arrival_sched) > 716 &&
           e.commit_cycle + 200 < last_release_cycle[e.stream]) begin
-        if (step_checks && close_steps_between(e, last_release_expect[e.stream])) begin
-          close_step_reorders++;
-          abt_cover::hit("release_reordered_between_close_steps");
-        end else
-          abt_log::error($sformatf("%s stream %0d order at uid %0d", name, e.stream, e.uid),
-                         $sformatf("ingress after %s", abt_time_str(last_release[e.stream])), abt_time_str(e.ingress));
+        abt_log::error($sformatf("%s stream %0d order at uid %0d", name, e.stream, e.uid),
+                       $sformatf("ingress after %s", abt_time_str(last_release[e.stream])), abt_time_str(e.ingress));
       end else begin
         arrived_after_later_frame++;
         abt_cover::hit("release_after_a_later_frame_left");
@@ -853,7 +828,6 @@ class abt_r2e_board;
       last_release[e.stream] = e.ingress;
       last_release_cycle[e.stream] = f.first_cycle;
       last_release_sched[e.stream] = e.release_sched;
-      last_release_expect[e.stream] = e;
     end
     if (step_checks) check_class_order(e, f);
   endfunction
@@ -1027,7 +1001,6 @@ class abt_r2e_board;
                       $sformatf("%0d (limit %0d, frames ahead on the wire left out)", max_overtaken_wait,
                                 step_release_cycles));
       abt_log::figure($sformatf("%s.class_order_checked", name), $sformatf("%0d", class_order_checked));
-      abt_log::figure($sformatf("%s.reordered_between_close_steps", name), $sformatf("%0d", close_step_reorders));
     end
     // one line for the summing step of sharded runs
     $display("RELEASE COUNT %s held %0d idle %0d within_2 %0d max_idle_delay %0d max_delay %0d limit %0d", name, released,
