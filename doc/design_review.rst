@@ -8,7 +8,8 @@ severity, the change made and the test or run that covers it. Rows 17
 to 19 and 23 came from reading the RTL and from the top-level gate
 checks. The changed gate list and sequence timeout then had the same
 plan review, which gave rows 20 to 22 and 24. Row 25 came from the hold
-pipeline model and the hold unit tests.
+pipeline model and the hold unit tests, and row 26 from a top-level hop
+test.
 
 .. list-table::
    :header-rows: 1
@@ -133,7 +134,7 @@ pipeline model and the hold unit tests.
        about 1,570 with a best-effort jumbo blocking the port.
      - medium
      - The scheduled class reserves 1,570 cells in the radio-to-Ethernet
-       buffer at reset.
+       buffer at reset (1,612 since row 26).
      - hop_sched_reserve (minimum radio delay, BRIDGE_DELAY for the full
        272 us range, 2 Gb/s of 65-byte scheduled frames, shared pool full,
        a best-effort jumbo blocking the port), csr_reset (reset values),
@@ -229,3 +230,15 @@ pipeline model and the hold unit tests.
      - hold_turn_steps_8, _9 and _16, hold_turn_train_8, _9 and _16,
        hold_turn_burst_8 and _16, hold_turn_steps_order; the hold pipeline
        model with a second turn step (make model)
+   * - 26
+     - A best-effort jumbo on the sending end's Ethernet ingress delays
+       the scheduled frames due during its 7.39 us, so they are stamped
+       back to back after it. At the far end their release times then
+       crowd into the window that the reservation of row 15 must hold,
+       which needs 20.75 frames more than even pacing, 1,612 cells
+       instead of 1,570. With the shared pool full, 38 of 3,001
+       scheduled frames were refused.
+     - high
+     - The scheduled class reserves 1,612 cells toward Ethernet at reset.
+       The shared pool keeps 289 cells, enough for two jumbos.
+     - hop_sched_bunch, csr_reset (reset values)

@@ -480,9 +480,9 @@ write that would exceed this is refused.
      - R2E_QUOTA[c]
      - 11:0 RESERVE
      - RW
-     - 1,570 for c = 7, else 0
+     - 1,612 for c = 7, else 0
      - Cells reserved for class c toward Ethernet. Class 7 is the
-       scheduled class, and 1,570 cells cover 272 us of hold with 65-byte
+       scheduled class, and 1,612 cells cover 272 us of hold with 65-byte
        frames.
    * -
      -

@@ -158,11 +158,13 @@ Budgets
        ingress
      - a 60-byte frame, and one with its trailer, at one beat a cycle
    * - Scheduled hold
-     - 1,570 cells reserved for the scheduled class in the
+     - 1,612 cells reserved for the scheduled class in the
        radio-to-Ethernet buffer at reset
      - 2 Gb/s of 65-byte frames (two cells each, 89 bytes on the line)
        held for the full 272 us hold range, plus one best-effort jumbo
-       frame blocking the port
+       frame blocking the port, plus the frames that bunch behind a
+       best-effort jumbo at the sending end's Ethernet ingress (7.39 us
+       of them)
    * - Wheel span
      - 2,048 slots of 256 ns, 524 us
      - 272 us of hold range needed

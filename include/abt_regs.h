@@ -104,7 +104,7 @@
 #define ABT_QUOTA_SHARED_MASK       0xFFFu
 #define ABT_QUOTA_RESERVE_SUM_MAX   1901u
 #define ABT_E2R_RESERVE7_RESET      1404u
-#define ABT_R2E_RESERVE7_RESET      1570u
+#define ABT_R2E_RESERVE7_RESET      1612u
 #define ABT_SHARED_LIMIT_RESET      2047u
 
 /* Qbv gate control */

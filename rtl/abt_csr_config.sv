@@ -55,7 +55,7 @@ module abt_csr_config
   localparam logic [QuotaW-1:0] E2rScheduledReserve =
       QuotaW'((ReservableCells < 1404) ? ReserveFallback : 1404);
   localparam logic [QuotaW-1:0] R2eScheduledReserve =
-      QuotaW'((ReservableCells < 1570) ? ReserveFallback : 1570);
+      QuotaW'((ReservableCells < 1612) ? ReserveFallback : 1612);
   localparam int unsigned ScheduledClass = Classes - 1;
 
   localparam logic [11:0] AddrBridgeDelay = 12'h200;

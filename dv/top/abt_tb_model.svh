@@ -57,7 +57,7 @@ class abt_cfg;
     r2e_default_class = 0;
     for (int c = 0; c < 8; c++) begin
       e2r_reserve[c] = c == 7 ? 1404 : 0;
-      r2e_reserve[c] = c == 7 ? 1570 : 0;
+      r2e_reserve[c] = c == 7 ? 1612 : 0;
       e2r_shared_limit[c] = 2047;
       r2e_shared_limit[c] = 2047;
     end

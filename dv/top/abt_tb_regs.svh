@@ -198,7 +198,7 @@ class abt_reg_model;
       add($sformatf("E2R_QUOTA%0d", c), RegE2rQuota + 12'(4 * c), AccessRw,
           {4'h0, 12'd2047, 4'h0, c == 7 ? 12'd1404 : 12'd0}, 32'h0FFF_0FFF);
       add($sformatf("R2E_QUOTA%0d", c), RegR2eQuota + 12'(4 * c), AccessRw,
-          {4'h0, 12'd2047, 4'h0, c == 7 ? 12'd1570 : 12'd0}, 32'h0FFF_0FFF);
+          {4'h0, 12'd2047, 4'h0, c == 7 ? 12'd1612 : 12'd0}, 32'h0FFF_0FFF);
     end
 
     add("QBV_CTRL", RegQbvCtrl, AccessRw, 0, 32'h1);

@@ -210,7 +210,7 @@ task abt_tests::test_hop_sched_reserve();
   abt_log::figure("scheduled_frames", $sformatf("%0d offered, %0d released at B", scheduled_sent + 1,
                                                  receiver.r2e.protect_sent));
   abt_log::figure("held_best_effort", $sformatf("%0d jumbo and %0d filler frames offered", jumbo_sent, filler_sent));
-  abt_log::figure("B.r2e_class_7_cells_peak", $sformatf("%0d (model, reservation 1570)", peak.most));
+  abt_log::figure("B.r2e_class_7_cells_peak", $sformatf("%0d (model, reservation 1612)", peak.most));
   abt_log::figure("B.r2e_free_cells_min", $sformatf("%0d", sampler.least));
   abt_log::figure("B.r2e_no_buffer_drops", $sformatf("%0d", receiver.r2e.counts.maybe[DropNoBuffer]));
   abt_log::figure("B.jumbo_blocks", $sformatf("%0d jumbo frames, %0d scheduled frames sent back to back behind them",

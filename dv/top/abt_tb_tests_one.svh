@@ -79,7 +79,7 @@
     // read-back of plain read-write registers with legal values
     for (int c = 0; c < 8; c++) begin
       reserve_e2r[c] = c == 7 ? 1404 : 0;
-      reserve_r2e[c] = c == 7 ? 1570 : 0;
+      reserve_r2e[c] = c == 7 ? 1612 : 0;
     end
     max_hold = 400_000;
     late_tolerance = 10_000;
@@ -177,10 +177,10 @@
     refused(RegLateTolerance, 523_776 - 400_000 + 1);
     for (int c = 0; c < 8; c++) begin
       env.apb.write(RegE2rQuota + 12'(4 * c), {4'h0, 12'd2047, 4'h0, c == 7 ? 12'd1404 : 12'd0});
-      env.apb.write(RegR2eQuota + 12'(4 * c), {4'h0, 12'd2047, 4'h0, c == 7 ? 12'd1570 : 12'd0});
+      env.apb.write(RegR2eQuota + 12'(4 * c), {4'h0, 12'd2047, 4'h0, c == 7 ? 12'd1612 : 12'd0});
     end
     refused(RegE2rQuota, {4'h0, 12'd2047, 4'h0, 12'(ReserveSumMax - 1404 + 1)});
-    refused(RegR2eQuota + 4, {4'h0, 12'd2047, 4'h0, 12'(ReserveSumMax - 1570 + 1)});
+    refused(RegR2eQuota + 4, {4'h0, 12'd2047, 4'h0, 12'(ReserveSumMax - 1612 + 1)});
     env.apb.write(RegTbaseIncrFrac, 0);
     env.apb.access(1, RegTbaseIncrInt, 0, rdata, err);
     abt_log::check(err, "increment of 0 pslverr", "1", "0");

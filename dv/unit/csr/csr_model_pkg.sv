@@ -277,7 +277,7 @@ package csr_model_pkg;
         table_snap_attr[dir] = 0;
       end
       reserve[0][7] = 1404;
-      reserve[1][7] = 1570;
+      reserve[1][7] = 1612;
       qbv_enable = 0;
       list_length = 1;
       cycle_time = 1_000_000;

@@ -12,7 +12,7 @@ task automatic test_reset();
   read_reg(TBASE_INCR_FRAC, data);
   expect_equal("TBASE_INCR_FRAC", 128'hC71C_71C7, 128'(data));
   read_reg(R2E_QUOTA + 12'h1C, data);
-  expect_equal("R2E_QUOTA[7]", 128'({4'b0, 12'd2047, 4'b0, 12'd1570}), 128'(data));
+  expect_equal("R2E_QUOTA[7]", 128'({4'b0, 12'd2047, 4'b0, 12'd1612}), 128'(data));
   read_reg(E2R_QUOTA + 12'h1C, data);
   expect_equal("E2R_QUOTA[7]", 128'({4'b0, 12'd2047, 4'b0, 12'd1404}), 128'(data));
   read_reg(E2R_PCP_MAP, data);
@@ -112,12 +112,12 @@ task automatic test_errors();
   write_reg(TBASE_INCR_INT, 32'd3, err);
   expect_err(1'b0, err, "increment of 3 ns");
 
-  // Reservation sums: R2E class 7 holds 1,570, so 331 more fit
-  write_reg(R2E_QUOTA, {4'b0, 12'd100, 4'b0, 12'd331}, err);
+  // Reservation sums: R2E class 7 holds 1,612, so 289 more fit
+  write_reg(R2E_QUOTA, {4'b0, 12'd100, 4'b0, 12'd289}, err);
   expect_err(1'b0, err, "R2E reservations at 1,901");
   write_reg(R2E_QUOTA + 12'h4, {4'b0, 12'd100, 4'b0, 12'd1}, err);
   expect_err(1'b1, err, "R2E reservations at 1,902");
-  write_reg(R2E_QUOTA + 12'h1C, {4'b0, 12'd2047, 4'b0, 12'd1571}, err);
+  write_reg(R2E_QUOTA + 12'h1C, {4'b0, 12'd2047, 4'b0, 12'd1613}, err);
   expect_err(1'b1, err, "R2E class 7 one cell more");
   write_reg(R2E_QUOTA, {4'b0, 12'd5, 4'b0, 12'd0}, err);
   expect_err(1'b0, err, "R2E class 0 back to 0");

@@ -88,7 +88,7 @@ Pointer widths and register layouts are those of the package, so software sees t
 |---|---|---|
 | E2R_FREE_CELLS and R2E_FREE_CELLS once initialized | 2,048 | 512 |
 | Largest sum of reservations in one direction | 1,901 cells | 365 cells |
-| Scheduled-class reservation after reset, Ethernet to radio and radio to Ethernet | 1,404 and 1,570 cells | 182 cells each |
+| Scheduled-class reservation after reset, Ethernet to radio and radio to Ethernet | 1,404 and 1,612 cells | 182 cells each |
 | Stream table index that a table CTRL write accepts | 0 to 255 | 0 to 15, a larger one is refused with `pslverr` |
 | Trailer stream index that can have a valid entry | 0 to 255 | 0 to 15, others are dropped as unknown stream |
 
