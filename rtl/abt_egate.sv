@@ -65,12 +65,12 @@ module abt_egate
   localparam int unsigned DropSlackNs = 32;
 
   // Gate list
-  logic                     gcl_settled;
-  logic [Classes-1:0]       gcl_gates;
-  logic [Classes-1:0][31:0] gcl_close;
-  logic [Classes-1:0]       gcl_close_never;
-  logic [Classes-1:0][31:0] gcl_longest;
-  logic [Classes-1:0]       gcl_longest_never;
+  logic                            gcl_settled;
+  logic [Classes-1:0]              gcl_gates;
+  logic [Classes-1:0][       31:0] gcl_close;
+  logic [Classes-1:0]              gcl_close_never;
+  logic [Classes-1:0][WindowW-1:0] gcl_longest;
+  logic [Classes-1:0]              gcl_longest_never;
 
   abt_egate_gcl u_gcl (
       .clk                   (clk),

@@ -1,9 +1,9 @@
-// Gate control list and cycle engine. The banks sit in flops with the end
-// offset of every entry, and the engine runs the oper bank on local time. It
-// finds the running entry after a switch or a step with a pipelined lookup
-// and prefetches each following entry the same way, so gates and close times
-// change together. The remainder engine gives the switch instant of a change
-// request and realigns the cycle after a step.
+// Gate control list and cycle engine. The banks sit in one RAM as software
+// wrote them, and the engine runs the oper bank on local time. It finds the
+// running entry after a switch or a step with a pipelined lookup over the end
+// offsets and prefetches each following entry the same way, so gates and
+// close times change together. The remainder engine gives the switch instant
+// of a change request and realigns the cycle after a step.
 module abt_egate_gcl
   import abt_pkg::*;
   import abt_egate_pkg::*;
@@ -23,12 +23,12 @@ module abt_egate_gcl
     input abt_step_t tbase_step,
 
     // Running list
-    output logic                     gcl_settled,
-    output logic [Classes-1:0]       gcl_gates,
-    output logic [Classes-1:0][31:0] gcl_close,
-    output logic [Classes-1:0]       gcl_close_never,
-    output logic [Classes-1:0][31:0] gcl_longest,
-    output logic [Classes-1:0]       gcl_longest_never
+    output logic                            gcl_settled,
+    output logic [Classes-1:0]              gcl_gates,
+    output logic [Classes-1:0][       31:0] gcl_close,
+    output logic [Classes-1:0]              gcl_close_never,
+    output logic [Classes-1:0][WindowW-1:0] gcl_longest,
+    output logic [Classes-1:0]              gcl_longest_never
 );
 
   localparam logic [31:0] SwitchMarginNs = 32'd4096;
@@ -83,14 +83,10 @@ module abt_egate_gcl
   assign gcl_ram_data  = init_busy_q ? '0 : csr_qbv_ctl.entry;
 
   // Both banks
-  logic                                                runs_end_write;
-  logic            [QbvIndexW:0]                       runs_end_addr;
-  logic            [       31:0]                       runs_end_ns;
-  logic            [QbvIndexW:0]                       runs_list_addr;
-  logic            [QbvIndexW:0]                       engine_addr;
-  abt_egate_slot_t                                     list_slot;
-  logic                                                engine_read;
-  logic            [        1:0][QbvEntries-1:0][31:0] list_ends;
+  logic                          runs_list_read;
+  logic            [QbvIndexW:0] runs_list_addr;
+  logic                          runs_list_stall;
+  abt_gate_entry_t               runs_list_entry;
 
   abt_egate_list u_list (
       .clk             (clk),
@@ -98,14 +94,12 @@ module abt_egate_gcl
       .list_write      (gcl_ram_write),
       .list_write_addr (gcl_ram_addr),
       .list_write_entry(gcl_ram_data),
-      .end_write       (runs_end_write),
-      .end_write_addr  (runs_end_addr),
-      .end_write_ns    (runs_end_ns),
       .readback_addr   ({csr_qbv_read_bank, csr_qbv_read_index}),
       .readback_entry  (egate_csr_qbv_entry),
-      .slot_read_addr  (engine_read ? engine_addr : runs_list_addr),
-      .slot_read       (list_slot),
-      .list_ends       (list_ends)
+      .pass_read       (runs_list_read),
+      .pass_addr       (runs_list_addr),
+      .pass_stall      (runs_list_stall),
+      .pass_entry      (runs_list_entry)
   );
 
   // Local time, one clock late
@@ -168,57 +162,71 @@ module abt_egate_gcl
     FinHigh
   } fin_state_e;
 
-  fin_state_e                       fin_q;
-  logic                             fin_realign_q;
-  logic                             fin_subtract_q;
-  logic       [         63:0]       fin_base_q;
-  logic       [         31:0]       fin_offset_q;
-  logic                             fin_carry_q;
-  logic       [         31:0]       fin_low_q;
+  fin_state_e                                            fin_q;
+  logic                                                  fin_realign_q;
+  logic                                                  fin_subtract_q;
+  logic            [         63:0]                       fin_base_q;
+  logic            [         31:0]                       fin_offset_q;
+  logic                                                  fin_carry_q;
+  logic            [         31:0]                       fin_low_q;
 
   // Cycle engine
-  eng_state_e                       eng_q;
-  logic       [         63:0]       cycle_start_q;
-  logic                             cycle_carry_q;
-  logic       [         31:0]       pos_q;
-  logic                             pos_fresh_q;
-  logic       [         31:0]       entry_end_q;
-  logic       [  Classes-1:0]       gates_q;
-  logic       [  Classes-1:0][31:0] close_q;
-  logic                             find_switch_q;
-  logic                             next_wrap_q;
-  logic       [  Classes-1:0]       next_gates_q;
-  logic       [         31:0]       next_end_q;
-  logic       [  Classes-1:0][31:0] next_runs_q;
-  logic       [         31:0]       next_start_q;
-  logic       [  Classes-1:0][31:0] next_close_q;
-  logic                             realign_q;
-  logic                             catching_q;
-  logic                             switched_q;
+  eng_state_e                                            eng_q;
+  logic            [         63:0]                       cycle_start_q;
+  logic                                                  cycle_carry_q;
+  logic            [         31:0]                       pos_q;
+  logic                                                  pos_fresh_q;
+  logic            [         31:0]                       entry_end_q;
+  logic            [  Classes-1:0]                       gates_q;
+  logic            [  Classes-1:0][      31:0]           close_q;
+  logic                                                  find_switch_q;
+  logic                                                  next_wrap_q;
+  logic            [  Classes-1:0]                       next_gates_q;
+  logic            [         31:0]                       next_end_q;
+  logic            [  Classes-1:0][      31:0]           next_runs_q;
+  logic            [         31:0]                       next_start_q;
+  logic            [  Classes-1:0][      31:0]           next_close_q;
+  logic                                                  realign_q;
+  logic                                                  catching_q;
+  logic                                                  switched_q;
 
-  logic                             advance;
-  logic                             entry_wrap;
-  logic                             start_moved;
-  logic                             find_realign;
-  logic                             change;
-  logic                             step;
-  logic                             overtaken;
-  logic                             rewrite;
-  logic                             request_ok;
-  logic                             switch_now;
+  logic                                                  advance;
+  logic                                                  entry_wrap;
+  logic                                                  start_moved;
+  logic                                                  find_realign;
+  logic                                                  change;
+  logic                                                  step;
+  logic                                                  overtaken;
+  logic                                                  rewrite;
+  logic                                                  request_ok;
+  logic                                                  switch_now;
 
   // Lookup
-  logic                             query_flush;
-  logic                             query_valid;
-  logic       [         31:0]       query_pos;
-  logic                             found_valid;
-  logic                             found_miss;
-  logic       [QbvIndexW-1:0]       found_index;
+  logic                                                  query_flush;
+  logic                                                  query_valid;
+  logic            [         31:0]                       query_pos;
+  logic                                                  found_valid;
+  logic                                                  found_miss;
+  logic            [QbvIndexW-1:0]                       found_index;
+  logic            [         31:0]                       found_start;
+  logic            [         31:0]                       found_end;
+
+  // Table RAM rows
+  logic                                                  ends_read;
+  logic            [     GroupW:0]                       ends_addr;
+  logic            [TableRowW-1:0]                       row_data;
+  logic            [          1:0][Groups-1:0][EndW-1:0] group_ends;
+  logic                                                  engine_read;
+  abt_egate_row_t                                        engine_row;
+  abt_egate_slot_t                                       list_slot;
 
   abt_egate_lookup u_lookup (
       .clk        (clk),
       .rst_n      (rst_n),
-      .list_ends  (list_ends),
+      .group_ends (group_ends),
+      .row_read   (ends_read),
+      .row_addr   (ends_addr),
+      .row_ends   (row_data),
       .query_flush(query_flush),
       .query_valid(query_valid),
       .query_bank (oper_bank_q),
@@ -226,36 +234,38 @@ module abt_egate_gcl
       .query_cycle(oper_cycle_q),
       .found_valid(found_valid),
       .found_miss (found_miss),
-      .found_index(found_index)
+      .found_index(found_index),
+      .found_start(found_start),
+      .found_end  (found_end)
   );
 
   // Run table
-  logic                     runs_start;
-  logic                     runs_done;
-  logic [Classes-1:0][31:0] runs_read_data;
-  logic [Classes-1:0][31:0] runs_longest;
-  logic [Classes-1:0]       runs_never;
-  logic [Classes-1:0][31:0] admin_first;
-  logic [Classes-1:0][31:0] admin_longest;
-  logic [Classes-1:0]       admin_never;
+  logic                            runs_start;
+  logic                            runs_done;
+  logic [Classes-1:0][WindowW-1:0] runs_longest;
+  logic [Classes-1:0]              runs_never;
+  logic [Classes-1:0][       31:0] admin_first;
+  logic [Classes-1:0][WindowW-1:0] admin_longest;
+  logic [Classes-1:0]              admin_never;
 
   abt_egate_runs u_runs (
       .clk               (clk),
       .rst_n             (rst_n),
+      .runs_list_read    (runs_list_read),
       .runs_list_addr    (runs_list_addr),
-      .runs_list_stall   (engine_read),
-      .runs_list_slot    (list_slot),
-      .runs_end_write    (runs_end_write),
-      .runs_end_addr     (runs_end_addr),
-      .runs_end_ns       (runs_end_ns),
+      .runs_list_stall   (runs_list_stall),
+      .runs_list_entry   (runs_list_entry),
       .runs_start        (runs_start),
       .runs_bank         (~oper_bank_q),
       .runs_cycle_time   (change ? csr_qbv_ctl.cycle_time : admin_cycle_q),
       .runs_list_length  (change ? csr_qbv_ctl.list_length : admin_length_q),
       .runs_done         (runs_done),
-      .runs_read         (engine_read),
-      .runs_read_addr    (engine_addr),
-      .runs_read_data    (runs_read_data),
+      .table_read        (engine_read),
+      .table_addr        ({oper_bank_q, found_index}),
+      .ends_read         (ends_read),
+      .ends_addr         (ends_addr),
+      .row_data          (row_data),
+      .group_ends        (group_ends),
       .runs_switch       (switch_now),
       .runs_longest      (runs_longest),
       .runs_never        (runs_never),
@@ -285,9 +295,13 @@ module abt_egate_gcl
   assign overtaken = advance && !entry_wrap && (entry_end_q != '0) && (pos_q >= next_end_q);
   assign advance = (eng_q == EngRun) && pos_fresh_q && (pos_q >= entry_end_q);
 
-  // The found entry and its runs are read straight from the lookup result
+  // The found entry's runs and gates are read straight from the lookup
+  // result, and its offsets come with it
   assign engine_read = (eng_q == EngLook) && found_valid && !found_miss;
-  assign engine_addr = {oper_bank_q, found_index};
+  assign engine_row = row_data;
+  assign list_slot.gates = engine_row.gates;
+  assign list_slot.start_ns = found_start;
+  assign list_slot.end_ns = found_end;
   assign find_realign = (eng_q == EngLook) && found_valid && found_miss && find_switch_q && !step &&
                         !switch_now;
 
@@ -553,8 +567,10 @@ module abt_egate_gcl
           // The entry starts where the one before it ends
           EngSum: begin
             next_gates_q <= list_slot.gates;
-            next_end_q <= list_slot.end_ns;
-            next_runs_q <= runs_read_data;
+            next_end_q   <= list_slot.end_ns;
+            for (int c = 0; c < Classes; c++) begin
+              next_runs_q[c] <= 32'(engine_row.runs[c]);
+            end
             next_start_q <= cycle_start_q[31:0] + (next_wrap_q ? oper_cycle_q : list_slot.start_ns);
             eng_q <= EngClose;
           end
@@ -728,8 +744,8 @@ module abt_egate_gcl
 
   // Longest windows: with a switch pending a head is kept if either list
   // can take it, and nothing is dropped until the new list is known
-  logic [Classes-1:0][31:0] longest_q;
-  logic [Classes-1:0]       longest_never_q;
+  logic [Classes-1:0][WindowW-1:0] longest_q;
+  logic [Classes-1:0]              longest_never_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1,11 +1,8 @@
-// Gate list banks in flops. We keep every entry of both banks as software
-// wrote it, beside the end offsets that the run pass derives for a bank
-// before it comes into force. The lookup compares against all end offsets
-// of the running bank at once. Two registered read ports serve the
-// read-back and, shared, the run pass and the cycle engine.
+// Both gate list banks as software wrote them, in one RAM. Writes go first,
+// then the read-back port, which reads only when its address changes or an
+// entry has been written. The run pass takes the clocks that are left.
 module abt_egate_list
   import abt_pkg::*;
-  import abt_egate_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -14,55 +11,62 @@ module abt_egate_list
     input logic            [QbvIndexW:0] list_write_addr,
     input abt_gate_entry_t               list_write_entry,
 
-    input logic               end_write,
-    input logic [QbvIndexW:0] end_write_addr,
-    input logic [       31:0] end_write_ns,
-
     input  logic            [QbvIndexW:0] readback_addr,
     output abt_gate_entry_t               readback_entry,
 
-    input  logic            [QbvIndexW:0] slot_read_addr,
-    output abt_egate_slot_t               slot_read,
-
-    output logic [1:0][QbvEntries-1:0][31:0] list_ends
+    input  logic                          pass_read,
+    input  logic            [QbvIndexW:0] pass_addr,
+    output logic                          pass_stall,
+    output abt_gate_entry_t               pass_entry
 );
 
   localparam int unsigned Rows = 2 * QbvEntries;
 
-  // Packed, so that synthesis keeps them in flops
-  abt_gate_entry_t [Rows-1:0]       entries_q;
-  logic            [Rows-1:0][31:0] ends_q;
+  // Read-back wants the RAM
+  logic            [QbvIndexW:0] readback_addr_q;
+  logic                          stale_q;
+  logic                          readback_read;
+  logic                          readback_fresh_q;
+  abt_gate_entry_t               readback_hold_q;
 
-  always_ff @(posedge clk) begin
-    if (list_write) begin
-      entries_q[list_write_addr] <= list_write_entry;
-    end
-    if (end_write) begin
-      ends_q[end_write_addr] <= end_write_ns;
-    end
-  end
+  assign readback_read = !list_write && (stale_q || (readback_addr != readback_addr_q));
+  assign pass_stall    = list_write || readback_read;
 
-  assign list_ends = ends_q;
+  abt_gate_entry_t ram_rdata;
 
-  // Entry with its offsets
-  function automatic abt_egate_slot_t slot_at(input logic [QbvIndexW:0] addr);
-    abt_egate_slot_t slot;
-    slot.gates    = entries_q[addr].gates;
-    slot.interval = entries_q[addr].interval;
-    slot.end_ns   = ends_q[addr];
-    slot.start_ns = (addr[QbvIndexW-1:0] == '0) ? 32'd0 : ends_q[addr-1'b1];
-    return slot;
-  endfunction
+  abt_ram_sp #(
+      .Depth(Rows),
+      .Width($bits(abt_gate_entry_t))
+  ) u_list_ram (
+      .clk  (clk),
+      .en   (list_write | readback_read | pass_read),
+      .we   (list_write),
+      .addr (list_write ? list_write_addr : readback_read ? readback_addr : pass_addr),
+      .wdata(list_write_entry),
+      .rdata(ram_rdata)
+  );
 
-  // Read ports
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      readback_entry <= '0;
-      slot_read      <= '0;
+      readback_addr_q  <= '0;
+      stale_q          <= 1'b1;
+      readback_fresh_q <= 1'b0;
+      readback_hold_q  <= '0;
     end else begin
-      readback_entry <= entries_q[readback_addr];
-      slot_read      <= slot_at(slot_read_addr);
+      readback_addr_q  <= readback_addr;
+      readback_fresh_q <= readback_read;
+      if (list_write) begin
+        stale_q <= 1'b1;
+      end else if (readback_read) begin
+        stale_q <= 1'b0;
+      end
+      if (readback_fresh_q) begin
+        readback_hold_q <= ram_rdata;
+      end
     end
   end
+
+  assign readback_entry = readback_fresh_q ? ram_rdata : readback_hold_q;
+  assign pass_entry     = ram_rdata;
 
 endmodule

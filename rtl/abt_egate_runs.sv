@@ -1,9 +1,10 @@
 // Open runs of a gate list. When a change is requested we turn the admin
 // list into a table that gives, for every entry and class, how long the gate
 // stays open from the entry's start, including the entries that follow it
-// and the next cycle. One forward pass finds each entry's end offset, a
+// and the next cycle. A forward pass finds each entry's end offset, a
 // backward pass finds the run that wraps past the list end, and a second
-// backward pass writes the table and the longest run of every class.
+// backward pass writes the table and the longest run of every class. The
+// table RAM also holds the end offsets in rows of eight for the lookup.
 module abt_egate_runs
   import abt_pkg::*;
   import abt_egate_pkg::*;
@@ -11,14 +12,11 @@ module abt_egate_runs
     input logic clk,
     input logic rst_n,
 
-    // Admin list, read one clock after the address unless the engine
-    // takes the port
+    // Admin list, read one clock after the address unless stalled
+    output logic                          runs_list_read,
     output logic            [QbvIndexW:0] runs_list_addr,
     input  logic                          runs_list_stall,
-    input  abt_egate_slot_t               runs_list_slot,
-    output logic                          runs_end_write,
-    output logic            [QbvIndexW:0] runs_end_addr,
-    output logic            [       31:0] runs_end_ns,
+    input  abt_gate_entry_t               runs_list_entry,
 
     input  logic               runs_start,
     input  logic               runs_bank,
@@ -26,25 +24,28 @@ module abt_egate_runs
     input  logic [QbvIndexW:0] runs_list_length,
     output logic               runs_done,
 
-    // Table read by the cycle engine, which has priority
-    input  logic                     runs_read,
-    input  logic [QbvIndexW:0]       runs_read_addr,
-    output logic [Classes-1:0][31:0] runs_read_data,
+    // Table RAM reads of the cycle engine and the lookup, which go first
+    input  logic                                       table_read,
+    input  logic [  QbvIndexW:0]                       table_addr,
+    input  logic                                       ends_read,
+    input  logic [     GroupW:0]                       ends_addr,
+    output logic [TableRowW-1:0]                       row_data,
+    output logic [          1:0][Groups-1:0][EndW-1:0] group_ends,
 
     // Longest runs, moved to the oper side by a switch
-    input  logic                     runs_switch,
-    output logic [Classes-1:0][31:0] runs_longest,
-    output logic [Classes-1:0]       runs_never,
+    input  logic                            runs_switch,
+    output logic [Classes-1:0][WindowW-1:0] runs_longest,
+    output logic [Classes-1:0]              runs_never,
 
     // The admin list once done: its runs from the cycle start, its longest
     // runs and the classes it never closes
-    output logic [Classes-1:0][31:0] runs_admin_first,
-    output logic [Classes-1:0][31:0] runs_admin_longest,
-    output logic [Classes-1:0]       runs_admin_never
+    output logic [Classes-1:0][       31:0] runs_admin_first,
+    output logic [Classes-1:0][WindowW-1:0] runs_admin_longest,
+    output logic [Classes-1:0]              runs_admin_never
 );
 
-  localparam int unsigned TableDepth = 2 * QbvEntries;
-  localparam int unsigned TableW = Classes * 32;
+  localparam int unsigned TableRows = 2 * QbvEntries + 2 * Groups;
+  localparam int unsigned RowAddrW = $clog2(TableRows);
   localparam logic [31:0] RunMax = 32'h7FFF_FFFF;
 
   typedef enum logic [2:0] {
@@ -52,7 +53,8 @@ module abt_egate_runs
     RunRead,
     RunWait,
     RunCompute,
-    RunWrite
+    RunWrite,
+    RunEnds
   } run_state_e;
 
   typedef enum logic [1:0] {
@@ -66,50 +68,103 @@ module abt_egate_runs
     logic [Classes-1:0] gates;
   } run_slot_t;
 
-  run_state_e                       state_q;
-  run_pass_e                        pass_q;
-  logic                             bank_q;
-  logic       [QbvIndexW-1:0]       index_q;
-  logic       [         31:0]       start_q;
-  logic                             ended_q;
-  logic       [         32:0]       sum_q;
-  logic       [  Classes-1:0][31:0] acc_q;
-  logic       [  Classes-1:0]       open_all_q;
-  logic       [  Classes-1:0][31:0] longest_q;
-  logic                             done_q;
-  run_slot_t                        slot_q;
-  logic       [  Classes-1:0][31:0] oper_longest_q;
-  logic       [  Classes-1:0]       oper_never_q;
+  // Row addresses: table rows by bank and entry, end rows after them
+  function automatic logic [RowAddrW-1:0] table_row(input logic [QbvIndexW:0] addr);
+    return RowAddrW'(addr);
+  endfunction
 
-  // The forward pass leaves each entry's end offset beside the entry, and
-  // the backward passes take durations from those offsets
-  assign runs_list_addr = {bank_q, index_q};
-  assign runs_end_write = (state_q == RunWrite) && (pass_q == PassDuration);
-  assign runs_end_addr  = {bank_q, index_q};
-  assign runs_end_ns    = start_q;
+  function automatic logic [RowAddrW-1:0] ends_row(input logic [GroupW:0] addr);
+    return RowAddrW'(2 * QbvEntries) + RowAddrW'(addr);
+  endfunction
 
-  // Run table, both banks
-  logic                     table_write;
-  logic [Classes-1:0][31:0] table_rdata;
+  run_state_e                                        state_q;
+  run_pass_e                                         pass_q;
+  logic                                              bank_q;
+  logic       [QbvIndexW-1:0]                        index_q;
+  logic       [         31:0]                        start_q;
+  logic                                              ended_q;
+  logic       [         32:0]                        sum_q;
+  logic       [  Classes-1:0][       31:0]           acc_q;
+  logic       [  Classes-1:0]                        open_all_q;
+  logic       [  Classes-1:0][WindowW-1:0]           longest_q;
+  logic                                              done_q;
+  run_slot_t                                         slot_q;
+  logic       [  Classes-1:0][WindowW-1:0]           oper_longest_q;
+  logic       [  Classes-1:0]                        oper_never_q;
+  logic       [          1:0][ Groups-1:0][EndW-1:0] group_ends_q;
 
-  assign table_write = (state_q == RunWrite) && (pass_q == PassTable) && !runs_read;
+  logic                                              last_index;
+  logic                                              group_full;
+  logic       [   GroupW-1:0]                        slot_index;
+
+  assign last_index = ({1'b0, index_q} == runs_list_length - 1'b1);
+  assign slot_index = index_q[GroupW-1:0];
+  assign group_full = (slot_index == '1) || last_index;
+
+  // Table RAM, free for the passes when neither the engine nor the lookup reads
+  logic                           table_busy;
+  logic                           pass_row_read;
+  logic                           pass_row_write;
+  logic           [TableRowW-1:0] pass_wdata;
+  abt_egate_row_t                 pass_row;
+  abt_egate_row_t                 table_rdata;
+
+  assign table_busy = table_read || ends_read;
+  assign pass_row_read = (state_q == RunRead) && (pass_q != PassDuration) && !table_busy;
+  assign pass_row_write = ((state_q == RunEnds) ||
+                           ((state_q == RunWrite) && (pass_q != PassWrap))) && !table_busy;
+
+  // The forward pass leaves each entry's gates and duration in its table
+  // row, which the backward passes read and the table pass overwrites
+  always_comb begin
+    pass_row.gates = slot_q.gates;
+    pass_row.runs  = '0;
+    if (pass_q == PassDuration) begin
+      pass_row.runs[0] = RunW'(slot_q.duration);
+    end else begin
+      for (int c = 0; c < Classes; c++) begin
+        pass_row.runs[c] = acc_q[c][RunW-1:0];
+      end
+    end
+  end
+
+  assign pass_wdata = (state_q == RunEnds) ? acc_q : pass_row;
 
   abt_ram_sp #(
-      .Depth(TableDepth),
-      .Width(TableW)
+      .Depth(TableRows),
+      .Width(TableRowW)
   ) u_table_ram (
-      .clk  (clk),
-      .en   (runs_read | table_write),
-      .we   (table_write),
-      .addr (runs_read ? runs_read_addr : {bank_q, index_q}),
-      .wdata(acc_q),
+      .clk(clk),
+      .en(table_busy | pass_row_read | pass_row_write),
+      .we(!table_busy && pass_row_write),
+      .addr(table_read ? table_row(
+          table_addr
+      ) : ends_read ? ends_row(
+          ends_addr
+      ) : (state_q == RunEnds) ? ends_row(
+          {bank_q, index_q[QbvIndexW-1:GroupW]}
+      ) : table_row(
+          {bank_q, index_q}
+      )),
+      .wdata(pass_wdata),
       .rdata(table_rdata)
   );
 
-  assign runs_read_data = table_rdata;
+  assign row_data       = table_rdata;
+  assign group_ends     = group_ends_q;
+  assign runs_list_read = (state_q == RunRead) && (pass_q == PassDuration);
+  assign runs_list_addr = {bank_q, index_q};
 
-  logic last_index;
-  assign last_index = ({1'b0, index_q} == runs_list_length - 1'b1);
+  // Runs saturate, and the longest runs saturate again at their own width
+  function automatic logic [WindowW-1:0] window(input logic [31:0] run);
+    return (run[31:WindowW] != '0) ? '1 : run[WindowW-1:0];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (state_q == RunEnds) begin
+      group_ends_q[bank_q][index_q[QbvIndexW-1:GroupW]] <= start_q[EndW-1:0];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,34 +204,39 @@ module abt_egate_runs
           RunIdle: ;
 
           RunRead: begin
-            if (!runs_list_stall) begin
+            if ((pass_q == PassDuration) ? !runs_list_stall : pass_row_read) begin
               state_q <= RunWait;
             end
           end
 
           RunWait: begin
-            slot_q.gates <= runs_list_slot.gates;
             if (pass_q == PassDuration) begin
-              sum_q <= {1'b0, start_q} + {1'b0, runs_list_slot.interval};
+              slot_q.gates <= runs_list_entry.gates;
+              sum_q        <= {1'b0, start_q} + {1'b0, runs_list_entry.interval};
             end else begin
-              slot_q.duration <= runs_list_slot.end_ns - runs_list_slot.start_ns;
+              slot_q.gates    <= table_rdata.gates;
+              slot_q.duration <= 32'(table_rdata.runs[0]);
             end
             state_q <= RunCompute;
           end
 
           RunCompute: begin
             // An entry ends at its sum, or at the cycle time if it is the last
-            // one or reaches it, and entries after that one last zero
+            // one or reaches it, and entries after that one last zero. The
+            // end offsets gather in acc until their row is written.
             if (pass_q == PassDuration) begin
               if (ended_q) begin
-                slot_q.duration <= '0;
+                slot_q.duration   <= '0;
+                acc_q[slot_index] <= start_q;
               end else if (sum_q[32] || (sum_q[31:0] >= runs_cycle_time) || last_index) begin
-                slot_q.duration <= runs_cycle_time - start_q;
-                start_q         <= runs_cycle_time;
-                ended_q         <= 1'b1;
+                slot_q.duration   <= runs_cycle_time - start_q;
+                start_q           <= runs_cycle_time;
+                ended_q           <= 1'b1;
+                acc_q[slot_index] <= runs_cycle_time;
               end else begin
-                slot_q.duration <= sum_q[31:0] - start_q;
-                start_q         <= sum_q[31:0];
+                slot_q.duration   <= sum_q[31:0] - start_q;
+                start_q           <= sum_q[31:0];
+                acc_q[slot_index] <= sum_q[31:0];
               end
             end else if (slot_q.duration != '0) begin
               // Runs grow backward through open entries, saturating
@@ -196,17 +256,17 @@ module abt_egate_runs
           RunWrite: begin
             if (pass_q == PassTable) begin
               for (int c = 0; c < Classes; c++) begin
-                if (acc_q[c] > longest_q[c]) begin
-                  longest_q[c] <= acc_q[c];
+                if (window(acc_q[c]) > longest_q[c]) begin
+                  longest_q[c] <= window(acc_q[c]);
                 end
               end
             end
-            if (!(pass_q == PassTable && runs_read)) begin
+            if (pass_row_write || pass_q == PassWrap) begin
               state_q <= RunRead;
               unique case (pass_q)
                 PassDuration: begin
-                  if (last_index) begin
-                    pass_q <= PassWrap;
+                  if (group_full) begin
+                    state_q <= RunEnds;
                   end else begin
                     index_q <= index_q + 1'b1;
                   end
@@ -225,6 +285,19 @@ module abt_egate_runs
                   end
                 end
               endcase
+            end
+          end
+
+          // A row of end offsets is complete
+          RunEnds: begin
+            if (pass_row_write) begin
+              state_q <= RunRead;
+              if (last_index) begin
+                pass_q <= PassWrap;
+                acc_q  <= '0;
+              end else begin
+                index_q <= index_q + 1'b1;
+              end
             end
           end
 

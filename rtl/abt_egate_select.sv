@@ -26,12 +26,12 @@ module abt_egate_select
     output logic             [ ClassW-1:0]           deq_class,
     input  logic                                     deq_ready,
 
-    input logic [Classes-1:0]       gcl_gates,
-    input logic                     gcl_settled,
-    input logic [Classes-1:0][31:0] gcl_close,
-    input logic [Classes-1:0]       gcl_close_never,
-    input logic [Classes-1:0][31:0] gcl_longest,
-    input logic [Classes-1:0]       gcl_longest_never,
+    input logic [Classes-1:0]              gcl_gates,
+    input logic                            gcl_settled,
+    input logic [Classes-1:0][       31:0] gcl_close,
+    input logic [Classes-1:0]              gcl_close_never,
+    input logic [Classes-1:0][WindowW-1:0] gcl_longest,
+    input logic [Classes-1:0]              gcl_longest_never,
 
     input  logic             tx_room,
     output logic             frame_valid,
@@ -106,7 +106,7 @@ module abt_egate_select
         total_q[c] <= {16'd0, head_entry[c].need} +
                       ((head_entry[c].gated && !ahead_q[c][31]) ? ahead_q[c] : 32'd0);
         long_q[c]  <= !gcl_longest_never[c] &&
-                      ({16'd0, head_entry[c].need} + DropSlackNs > gcl_longest[c]);
+                      ({1'b0, head_entry[c].need} + WindowW'(DropSlackNs) > gcl_longest[c]);
         pass_q[c]  <= gcl_gates[c] &&
                       (gcl_close_never[c] ||
                        (gcl_settled && !left_q[c][31] && (left_q[c] >= total_q[c])));
