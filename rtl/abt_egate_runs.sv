@@ -46,7 +46,7 @@ module abt_egate_runs
 
   localparam int unsigned TableRows = 2 * QbvEntries + 2 * Groups;
   localparam int unsigned RowAddrW = $clog2(TableRows);
-  localparam logic [31:0] RunMax = 32'h7FFF_FFFF;
+  localparam logic [RunW-1:0] RunMax = '1;
 
   typedef enum logic [2:0] {
     RunIdle,
@@ -84,7 +84,7 @@ module abt_egate_runs
   logic       [         31:0]                        start_q;
   logic                                              ended_q;
   logic       [         32:0]                        sum_q;
-  logic       [  Classes-1:0][       31:0]           acc_q;
+  logic       [  Classes-1:0][   RunW-1:0]           acc_q;
   logic       [  Classes-1:0]                        open_all_q;
   logic       [  Classes-1:0][WindowW-1:0]           longest_q;
   logic                                              done_q;
@@ -122,13 +122,18 @@ module abt_egate_runs
     if (pass_q == PassDuration) begin
       pass_row.runs[0] = RunW'(slot_q.duration);
     end else begin
-      for (int c = 0; c < Classes; c++) begin
-        pass_row.runs[c] = acc_q[c][RunW-1:0];
-      end
+      pass_row.runs = acc_q;
     end
   end
 
-  assign pass_wdata = (state_q == RunEnds) ? acc_q : pass_row;
+  // A row of end offsets, 32 bits each
+  logic [Classes-1:0][31:0] ends_wdata;
+
+  for (genvar c = 0; c < Classes; c++) begin : g_ends
+    assign ends_wdata[c] = 32'(acc_q[c]);
+  end
+
+  assign pass_wdata = (state_q == RunEnds) ? ends_wdata : pass_row;
 
   abt_ram_sp #(
       .Depth(TableRows),
@@ -156,9 +161,15 @@ module abt_egate_runs
   assign runs_list_addr = {bank_q, index_q};
 
   // Runs saturate, and the longest runs saturate again at their own width
-  function automatic logic [WindowW-1:0] window(input logic [31:0] run);
-    return (run[31:WindowW] != '0) ? '1 : run[WindowW-1:0];
+  function automatic logic [WindowW-1:0] window(input logic [RunW-1:0] run);
+    return (run[RunW-1:WindowW] != '0) ? '1 : run[WindowW-1:0];
   endfunction
+
+  logic [Classes-1:0][RunW:0] run_sum;
+
+  for (genvar c = 0; c < Classes; c++) begin : g_sum
+    assign run_sum[c] = {1'b0, acc_q[c]} + (RunW + 1)'(slot_q.duration[EndW-1:0]);
+  end
 
   always_ff @(posedge clk) begin
     if (state_q == RunEnds) begin
@@ -227,23 +238,23 @@ module abt_egate_runs
             if (pass_q == PassDuration) begin
               if (ended_q) begin
                 slot_q.duration   <= '0;
-                acc_q[slot_index] <= start_q;
+                acc_q[slot_index] <= RunW'(start_q);
               end else if (sum_q[32] || (sum_q[31:0] >= runs_cycle_time) || last_index) begin
                 slot_q.duration   <= runs_cycle_time - start_q;
                 start_q           <= runs_cycle_time;
                 ended_q           <= 1'b1;
-                acc_q[slot_index] <= runs_cycle_time;
+                acc_q[slot_index] <= RunW'(runs_cycle_time);
               end else begin
                 slot_q.duration   <= sum_q[31:0] - start_q;
                 start_q           <= sum_q[31:0];
-                acc_q[slot_index] <= sum_q[31:0];
+                acc_q[slot_index] <= RunW'(sum_q[31:0]);
               end
             end else if (slot_q.duration != '0) begin
-              // Runs grow backward through open entries, saturating
+              // Runs grow backward through open entries, saturating. A
+              // duration lies below the cycle time, so one carry bit is enough.
               for (int c = 0; c < Classes; c++) begin
                 if (slot_q.gates[c]) begin
-                  acc_q[c] <= ({1'b0, acc_q[c]} + {1'b0, slot_q.duration} > {1'b0, RunMax}) ?
-                              RunMax : acc_q[c] + slot_q.duration;
+                  acc_q[c] <= run_sum[c][RunW] ? RunMax : run_sum[c][RunW-1:0];
                 end else begin
                   acc_q[c]      <= '0;
                   open_all_q[c] <= 1'b0;
@@ -307,11 +318,14 @@ module abt_egate_runs
     end
   end
 
-  assign runs_done          = done_q;
-  assign runs_longest       = oper_longest_q;
-  assign runs_never         = oper_never_q;
-  assign runs_admin_first   = acc_q;
+  assign runs_done    = done_q;
+  assign runs_longest = oper_longest_q;
+  assign runs_never   = oper_never_q;
   assign runs_admin_longest = longest_q;
   assign runs_admin_never   = open_all_q;
+
+  for (genvar c = 0; c < Classes; c++) begin : g_first
+    assign runs_admin_first[c] = 32'(acc_q[c]);
+  end
 
 endmodule
