@@ -67,7 +67,7 @@ module abt_egate
   // Gate list
   logic                            gcl_settled;
   logic [Classes-1:0]              gcl_gates;
-  logic [Classes-1:0][       31:0] gcl_close;
+  logic [Classes-1:0][       31:0] gcl_close_rel;
   logic [Classes-1:0]              gcl_close_never;
   logic [Classes-1:0][WindowW-1:0] gcl_longest;
   logic [Classes-1:0]              gcl_longest_never;
@@ -86,7 +86,7 @@ module abt_egate
       .tbase_step            (tbase_step),
       .gcl_settled           (gcl_settled),
       .gcl_gates             (gcl_gates),
-      .gcl_close             (gcl_close),
+      .gcl_close_rel         (gcl_close_rel),
       .gcl_close_never       (gcl_close_never),
       .gcl_longest           (gcl_longest),
       .gcl_longest_never     (gcl_longest_never)
@@ -153,7 +153,7 @@ module abt_egate
       .deq_ready             (deq_ready),
       .gcl_gates             (gcl_gates),
       .gcl_settled           (gcl_settled),
-      .gcl_close             (gcl_close),
+      .gcl_close_rel         (gcl_close_rel),
       .gcl_close_never       (gcl_close_never),
       .gcl_longest           (gcl_longest),
       .gcl_longest_never     (gcl_longest_never),

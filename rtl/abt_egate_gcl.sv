@@ -25,7 +25,7 @@ module abt_egate_gcl
     // Running list
     output logic                            gcl_settled,
     output logic [Classes-1:0]              gcl_gates,
-    output logic [Classes-1:0][       31:0] gcl_close,
+    output logic [Classes-1:0][       31:0] gcl_close_rel,
     output logic [Classes-1:0]              gcl_close_never,
     output logic [Classes-1:0][WindowW-1:0] gcl_longest,
     output logic [Classes-1:0]              gcl_longest_never
@@ -40,7 +40,7 @@ module abt_egate_gcl
     EngQuery,
     EngLook,
     EngSum,
-    EngClose,
+    EngStart,
     EngRun
   } eng_state_e;
 
@@ -178,14 +178,14 @@ module abt_egate_gcl
   logic                                                  pos_fresh_q;
   logic            [         31:0]                       entry_end_q;
   logic            [  Classes-1:0]                       gates_q;
-  logic            [  Classes-1:0][      31:0]           close_q;
+  logic            [         31:0]                       entry_start_q;
+  logic            [  Classes-1:0][  RunW-1:0]           entry_runs_q;
   logic                                                  find_switch_q;
   logic                                                  next_wrap_q;
   logic            [  Classes-1:0]                       next_gates_q;
   logic            [         31:0]                       next_end_q;
-  logic            [  Classes-1:0][      31:0]           next_runs_q;
+  logic            [  Classes-1:0][  RunW-1:0]           next_runs_q;
   logic            [         31:0]                       next_start_q;
-  logic            [  Classes-1:0][      31:0]           next_close_q;
   logic                                                  realign_q;
   logic                                                  catching_q;
   logic                                                  switched_q;
@@ -496,14 +496,14 @@ module abt_egate_gcl
       pos_fresh_q   <= 1'b0;
       entry_end_q   <= '0;
       gates_q       <= '0;
-      close_q       <= '0;
+      entry_start_q <= '0;
+      entry_runs_q  <= '0;
       find_switch_q <= 1'b0;
       next_wrap_q   <= 1'b0;
       next_gates_q  <= '0;
       next_end_q    <= '0;
       next_runs_q   <= '0;
       next_start_q  <= '0;
-      next_close_q  <= '0;
       catching_q    <= 1'b1;
       switched_q    <= 1'b0;
     end else begin
@@ -568,25 +568,22 @@ module abt_egate_gcl
           EngSum: begin
             next_gates_q <= list_slot.gates;
             next_end_q   <= list_slot.end_ns;
-            for (int c = 0; c < Classes; c++) begin
-              next_runs_q[c] <= 32'(engine_row.runs[c]);
-            end
-            next_start_q <= cycle_start_q[31:0] + (next_wrap_q ? oper_cycle_q : list_slot.start_ns);
-            eng_q <= EngClose;
+            next_runs_q  <= engine_row.runs;
+            next_start_q <= next_wrap_q ? oper_cycle_q : list_slot.start_ns;
+            eng_q        <= EngStart;
           end
 
-          EngClose: begin
-            for (int c = 0; c < Classes; c++) begin
-              next_close_q[c] <= next_start_q + next_runs_q[c];
-            end
-            eng_q <= EngRun;
+          EngStart: begin
+            next_start_q <= cycle_start_q[31:0] + next_start_q;
+            eng_q        <= EngRun;
           end
 
           EngRun: begin
             if (advance) begin
-              entry_end_q <= next_end_q;
-              gates_q     <= next_gates_q;
-              close_q     <= next_close_q;
+              entry_end_q   <= next_end_q;
+              gates_q       <= next_gates_q;
+              entry_start_q <= next_start_q;
+              entry_runs_q  <= next_runs_q;
               if (entry_wrap) begin
                 {cycle_carry_q, cycle_start_q[31:0]} <= {1'b0, cycle_start_q[31:0]} +
                                                         {1'b0, oper_cycle_q};
@@ -675,17 +672,24 @@ module abt_egate_gcl
   assign admin_ready = bound_known && runs_done;
 
   // Close of each class across the switch: a gate still open at the instant
-  // closes where the new list first closes it
+  // closes where the new list first closes it. The running entry closes a
+  // class at its start plus the class's run, and we carry every close as a
+  // time relative to local time, which selection brings up to date.
+  logic                     take_entry;
+  logic [       31:0]       entry_start_next;
+  logic [       31:0]       elapsed_q;
   logic [Classes-1:0][31:0] close_rel_a_q;
-  logic [Classes-1:0][31:0] close_a_q;
-  logic [Classes-1:0][31:0] new_close_a_q;
+  logic [Classes-1:0][31:0] new_first_a_q;
   logic [Classes-1:0]       new_never_a_q;
   logic [Classes-1:0]       old_never_a_q;
   logic [       31:0]       bound_rel_a_q;
   logic                     apply_a_q;
   logic [Classes-1:0][31:0] close_out_q;
-  logic [Classes-1:0]       never_out_q;
-  logic [Classes-1:0]       open_at_bound;
+
+  assign take_entry       = advance && !query_flush;
+  assign entry_start_next = take_entry ? next_start_q : entry_start_q;
+  logic [Classes-1:0] never_out_q;
+  logic [Classes-1:0] open_at_bound;
 
   // Times relative to now, within 2^31 ns either way
   function automatic logic not_before(input logic [31:0] later, input logic [31:0] earlier);
@@ -698,9 +702,9 @@ module abt_egate_gcl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      elapsed_q     <= '0;
       close_rel_a_q <= '0;
-      close_a_q     <= '0;
-      new_close_a_q <= '0;
+      new_first_a_q <= '0;
       new_never_a_q <= '0;
       old_never_a_q <= '1;
       bound_rel_a_q <= '0;
@@ -708,22 +712,22 @@ module abt_egate_gcl
       close_out_q   <= '0;
       never_out_q   <= '1;
     end else begin
+      elapsed_q     <= tbase_local_time.ns[31:0] - entry_start_next;
       bound_rel_a_q <= bound_ns - local_q[31:0];
       apply_a_q     <= bound_apply;
       old_never_a_q <= run_never;
       for (int c = 0; c < Classes; c++) begin
-        close_rel_a_q[c] <= close_q[c] - local_q[31:0];
-        close_a_q[c]     <= close_q[c];
-        new_close_a_q[c] <= bound_ns + (admin_ready ? admin_first[c] : 32'd0);
+        close_rel_a_q[c] <= 32'(entry_runs_q[c]) - elapsed_q;
+        new_first_a_q[c] <= admin_ready ? admin_first[c] : 32'd0;
         new_never_a_q[c] <= admin_ready && admin_never[c];
       end
 
       for (int c = 0; c < Classes; c++) begin
         if (apply_a_q && open_at_bound[c]) begin
-          close_out_q[c] <= new_close_a_q[c];
+          close_out_q[c] <= bound_rel_a_q + new_first_a_q[c];
           never_out_q[c] <= new_never_a_q[c];
         end else begin
-          close_out_q[c] <= close_a_q[c];
+          close_out_q[c] <= close_rel_a_q[c];
           never_out_q[c] <= old_never_a_q[c];
         end
       end
@@ -765,7 +769,7 @@ module abt_egate_gcl
 
   assign gcl_settled                         = !catching_q && (catching_d_q == '0);
   assign gcl_gates                           = run_gates;
-  assign gcl_close                           = close_out_q;
+  assign gcl_close_rel                       = close_out_q;
   assign gcl_close_never                     = never_out_q;
   assign gcl_longest                         = longest_q;
   assign gcl_longest_never                   = longest_never_q;

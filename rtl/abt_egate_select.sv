@@ -28,7 +28,7 @@ module abt_egate_select
 
     input logic [Classes-1:0]              gcl_gates,
     input logic                            gcl_settled,
-    input logic [Classes-1:0][       31:0] gcl_close,
+    input logic [Classes-1:0][       31:0] gcl_close_rel,
     input logic [Classes-1:0]              gcl_close_never,
     input logic [Classes-1:0][WindowW-1:0] gcl_longest,
     input logic [Classes-1:0]              gcl_longest_never,
@@ -49,17 +49,24 @@ module abt_egate_select
   localparam int unsigned AgeW = 2;
   localparam logic [AgeW-1:0] AgeReady = 2'd3;
 
-  // Times of the previous clock
+  // Times of the previous clock. Close times come relative to local time
+  // two clocks before that, and drift is the time passed since.
   logic [31:0] local_q;
+  logic [31:0] local_d_q;
+  logic [31:0] drift_q;
   logic [31:0] sched_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      local_q <= '0;
-      sched_q <= '0;
+      local_q   <= '0;
+      local_d_q <= '0;
+      drift_q   <= '0;
+      sched_q   <= '0;
     end else begin
-      local_q <= tbase_local_time.ns[31:0];
-      sched_q <= tbase_sched_time.ns[31:0];
+      local_q   <= tbase_local_time.ns[31:0];
+      local_d_q <= local_q;
+      drift_q   <= tbase_local_time.ns[31:0] - local_d_q;
+      sched_q   <= tbase_sched_time.ns[31:0];
     end
   end
 
@@ -95,7 +102,7 @@ module abt_egate_select
           age_q[c] <= age_q[c] + 1'b1;
         end
 
-        left_q[c]  <= gcl_close[c] - local_q;
+        left_q[c]  <= gcl_close_rel[c] - drift_q;
         ahead_q[c] <= head_entry[c].sched_ns - sched_q;
 
         // Once due soon a head stays so, which keeps a long wait wrap-safe

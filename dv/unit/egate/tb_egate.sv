@@ -543,11 +543,14 @@ module tb_egate;
         end else begin
           for (int c = 0; c < 8; c++) begin
             longint close;
+            bit [31:0] seen;
             if (!gate_model.gates[i_new][c]) continue;
             close = gate_model.close_after(t - 6, c);
-            if (close >= 0 && 32'(close) != u_dut.u_gcl.close_q[c]) begin
+            // The engine keeps the entry's start and each class's run from it
+            seen = u_dut.u_gcl.entry_start_q + 32'(u_dut.u_gcl.entry_runs_q[c]);
+            if (close >= 0 && 32'(close) != seen) begin
               $display("ERROR: class %0d close at %0d ns expected %0d seen %0d", c, t, 32'(close),
-                       u_dut.u_gcl.close_q[c]);
+                       seen);
               errors++;
               break;
             end
