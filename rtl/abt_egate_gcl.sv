@@ -679,7 +679,7 @@ module abt_egate_gcl
   logic [       31:0]       entry_start_next;
   logic [       31:0]       elapsed_q;
   logic [Classes-1:0][31:0] close_rel_a_q;
-  logic [Classes-1:0][31:0] new_first_a_q;
+  logic                     admin_ready_a_q;
   logic [Classes-1:0]       new_never_a_q;
   logic [Classes-1:0]       old_never_a_q;
   logic [       31:0]       bound_rel_a_q;
@@ -702,29 +702,31 @@ module abt_egate_gcl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      elapsed_q     <= '0;
-      close_rel_a_q <= '0;
-      new_first_a_q <= '0;
-      new_never_a_q <= '0;
-      old_never_a_q <= '1;
-      bound_rel_a_q <= '0;
-      apply_a_q     <= 1'b0;
-      close_out_q   <= '0;
-      never_out_q   <= '1;
+      elapsed_q       <= '0;
+      close_rel_a_q   <= '0;
+      admin_ready_a_q <= 1'b0;
+      new_never_a_q   <= '0;
+      old_never_a_q   <= '1;
+      bound_rel_a_q   <= '0;
+      apply_a_q       <= 1'b0;
+      close_out_q     <= '0;
+      never_out_q     <= '1;
     end else begin
-      elapsed_q     <= tbase_local_time.ns[31:0] - entry_start_next;
-      bound_rel_a_q <= bound_ns - local_q[31:0];
-      apply_a_q     <= bound_apply;
-      old_never_a_q <= run_never;
+      elapsed_q       <= tbase_local_time.ns[31:0] - entry_start_next;
+      bound_rel_a_q   <= bound_ns - local_q[31:0];
+      apply_a_q       <= bound_apply;
+      // The admin runs stay as they are for three clocks after a new pass
+      // starts, so they need no copy of their own here
+      admin_ready_a_q <= admin_ready;
+      old_never_a_q   <= run_never;
       for (int c = 0; c < Classes; c++) begin
         close_rel_a_q[c] <= 32'(entry_runs_q[c]) - elapsed_q;
-        new_first_a_q[c] <= admin_ready ? admin_first[c] : 32'd0;
         new_never_a_q[c] <= admin_ready && admin_never[c];
       end
 
       for (int c = 0; c < Classes; c++) begin
         if (apply_a_q && open_at_bound[c]) begin
-          close_out_q[c] <= bound_rel_a_q + new_first_a_q[c];
+          close_out_q[c] <= bound_rel_a_q + (admin_ready_a_q ? admin_first[c] : 32'd0);
           never_out_q[c] <= new_never_a_q[c];
         end else begin
           close_out_q[c] <= close_rel_a_q[c];

@@ -199,6 +199,8 @@ module abt_egate_runs
         oper_never_q   <= open_all_q;
       end
 
+      // acc keeps the runs of the last table until the forward pass writes
+      // its first end offset, and the switch bound reads them until then
       if (runs_start) begin
         state_q    <= RunRead;
         pass_q     <= PassDuration;
@@ -206,7 +208,6 @@ module abt_egate_runs
         index_q    <= '0;
         start_q    <= '0;
         ended_q    <= 1'b0;
-        acc_q      <= '0;
         open_all_q <= '1;
         longest_q  <= '0;
         done_q     <= 1'b0;
