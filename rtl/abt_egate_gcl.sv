@@ -165,7 +165,7 @@ module abt_egate_gcl
   fin_state_e                                            fin_q;
   logic                                                  fin_realign_q;
   logic                                                  fin_subtract_q;
-  logic            [         63:0]                       fin_base_q;
+  logic                                                  fin_from_base_q;
   logic            [         31:0]                       fin_offset_q;
   logic                                                  fin_carry_q;
   logic            [         31:0]                       fin_low_q;
@@ -323,22 +323,34 @@ module abt_egate_gcl
   always_comb begin
     rem_start       = 1'b0;
     rem_for_realign = 1'b0;
-    rem_subtrahend  = cycle_start_q;
-    rem_offset      = '0;
-    rem_divisor     = oper_cycle_q;
     if (rem_user_q == RemFree && fin_q == FinIdle && !step && !change && !rewrite &&
         !cycle_carry_q) begin
       if (realign_q && oper_valid_q) begin
         rem_start       = 1'b1;
         rem_for_realign = 1'b1;
       end else if (switch_calc_q) begin
-        rem_start      = 1'b1;
-        rem_subtrahend = admin_base_q;
-        rem_offset     = SwitchMarginNs;
-        rem_divisor    = admin_cycle_q;
+        rem_start = 1'b1;
       end
     end
   end
+
+  // Operands of the run in progress. Each stays put while its user runs,
+  // because anything that moves it also drops the run.
+  assign rem_subtrahend = (rem_user_q == RemSwitch) ? admin_base_q : cycle_start_q;
+  assign rem_offset     = (rem_user_q == RemSwitch) ? SwitchMarginNs : 32'd0;
+  assign rem_divisor    = (rem_user_q == RemSwitch) ? admin_cycle_q : oper_cycle_q;
+
+  // The base and the remainder stay in place while the result is finished,
+  // because nothing starts the remainder again before then and a request
+  // that moves the base drops the result
+  logic [63:0] fin_base;
+  logic [31:0] fin_high;
+  logic [31:0] rem_cycle_left;
+
+  assign fin_base = fin_from_base_q ? admin_base_q : rem_sum;
+  assign fin_high = fin_base[63:32] + {32{fin_subtract_q}} + {31'd0, fin_carry_q};
+  assign rem_cycle_left = ((rem_user_q == RemRealign) ? oper_cycle_q : admin_cycle_q) -
+                          rem_remainder;
 
   // Change requests, steps and the remainder engine
   always_ff @(posedge clk or negedge rst_n) begin
@@ -359,7 +371,7 @@ module abt_egate_gcl
       fin_q            <= FinIdle;
       fin_realign_q    <= 1'b0;
       fin_subtract_q   <= 1'b0;
-      fin_base_q       <= '0;
+      fin_from_base_q  <= 1'b0;
       fin_offset_q     <= '0;
       fin_carry_q      <= 1'b0;
       fin_low_q        <= '0;
@@ -384,18 +396,17 @@ module abt_egate_gcl
         fin_q         <= FinLow;
         fin_realign_q <= (rem_user_q == RemRealign);
         if (rem_user_q == RemRealign) begin
-          fin_subtract_q <= 1'b1;
-          fin_base_q <= rem_sum;
-          fin_offset_q   <= !rem_negative ? rem_remainder :
-                            rem_zero ? 32'd0 : oper_cycle_q - rem_remainder;
+          fin_subtract_q  <= 1'b1;
+          fin_from_base_q <= 1'b0;
+          fin_offset_q    <= !rem_negative ? rem_remainder : rem_zero ? 32'd0 : rem_cycle_left;
         end else if (rem_negative) begin
-          fin_subtract_q <= 1'b0;
-          fin_base_q     <= admin_base_q;
-          fin_offset_q   <= '0;
+          fin_subtract_q  <= 1'b0;
+          fin_from_base_q <= 1'b1;
+          fin_offset_q    <= '0;
         end else begin
-          fin_subtract_q <= 1'b0;
-          fin_base_q     <= rem_sum;
-          fin_offset_q   <= rem_zero ? 32'd0 : admin_cycle_q - rem_remainder;
+          fin_subtract_q  <= 1'b0;
+          fin_from_base_q <= 1'b0;
+          fin_offset_q    <= rem_zero ? 32'd0 : rem_cycle_left;
         end
       end
 
@@ -403,7 +414,7 @@ module abt_egate_gcl
         FinIdle: ;
 
         FinLow: begin
-          {fin_carry_q, fin_low_q} <= {1'b0, fin_base_q[31:0]} +
+          {fin_carry_q, fin_low_q} <= {1'b0, fin_base[31:0]} +
                                       {1'b0, fin_subtract_q ? ~fin_offset_q : fin_offset_q} +
                                       {32'd0, fin_subtract_q};
           fin_q <= FinHigh;
@@ -412,7 +423,7 @@ module abt_egate_gcl
         FinHigh: begin
           fin_q <= FinIdle;
           if (!fin_realign_q) begin
-            switch_time_q  <= {fin_base_q[63:32] + {31'd0, fin_carry_q}, fin_low_q};
+            switch_time_q  <= {fin_high, fin_low_q};
             switch_known_q <= 1'b1;
           end
         end
@@ -535,7 +546,7 @@ module abt_egate_gcl
         catching_q    <= 1'b1;
         switched_q    <= 1'b1;
       end else if (fin_q == FinHigh && fin_realign_q) begin
-        cycle_start_q <= {fin_base_q[63:32] + 32'hFFFF_FFFF + {31'd0, fin_carry_q}, fin_low_q};
+        cycle_start_q <= {fin_high, fin_low_q};
         cycle_carry_q <= 1'b0;
         entry_end_q   <= '0;
         find_switch_q <= 1'b0;
