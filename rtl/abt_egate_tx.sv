@@ -187,13 +187,13 @@ module abt_egate_tx
         if (wr_beat_q == field_last_beat || bufm_egate_beat.last) begin
           wr_field_done_q <= 1'b1;
         end
-        // Capture the correctionField bytes
-        for (int lane = 0; lane < KeepW; lane++) begin
-          for (int k = 0; k < FieldBytes; k++) begin
-            if ((int'(wr_beat_q) * KeepW + lane) ==
-                (wr_frame_q.vlan ? FieldTagged : FieldUntagged) + k) begin
-              wr_field_q[63-8*k-:8] <= bufm_egate_beat.data[8*lane+:8];
-            end
+        // Capture the correctionField bytes, each from its own beat and lane
+        for (int k = 0; k < FieldBytes; k++) begin
+          if (!wr_frame_q.vlan && (wr_beat_q == BeatsW'((FieldUntagged + k) / KeepW))) begin
+            wr_field_q[63-8*k-:8] <= bufm_egate_beat.data[8*((FieldUntagged+k)%KeepW)+:8];
+          end
+          if (wr_frame_q.vlan && (wr_beat_q == BeatsW'((FieldTagged + k) / KeepW))) begin
+            wr_field_q[63-8*k-:8] <= bufm_egate_beat.data[8*((FieldTagged+k)%KeepW)+:8];
           end
         end
       end
@@ -371,12 +371,12 @@ module abt_egate_tx
       m_eth_tlast = 1'b1;
       m_eth_tuser = 1'b1;
     end else if (ready_out.sync && in_frame_q) begin
-      for (int lane = 0; lane < KeepW; lane++) begin
-        for (int k = 0; k < FieldBytes; k++) begin
-          if ((int'(rd_beat_q) * KeepW + lane) ==
-              (ready_out.vlan ? FieldTagged : FieldUntagged) + k) begin
-            m_eth_tdata[8*lane+:8] = corr_value[63-8*k-:8];
-          end
+      for (int k = 0; k < FieldBytes; k++) begin
+        if (!ready_out.vlan && (rd_beat_q == BeatsW'((FieldUntagged + k) / KeepW))) begin
+          m_eth_tdata[8*((FieldUntagged+k)%KeepW)+:8] = corr_value[63-8*k-:8];
+        end
+        if (ready_out.vlan && (rd_beat_q == BeatsW'((FieldTagged + k) / KeepW))) begin
+          m_eth_tdata[8*((FieldTagged+k)%KeepW)+:8] = corr_value[63-8*k-:8];
         end
       end
     end
