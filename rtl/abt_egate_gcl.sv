@@ -211,14 +211,22 @@ module abt_egate_gcl
   logic            [         31:0]                       found_start;
   logic            [         31:0]                       found_end;
 
-  // Table RAM rows
+  // Table RAM rows. End rows carry eight end offsets where table rows carry
+  // the runs.
   logic                                                  ends_read;
   logic            [     GroupW:0]                       ends_addr;
   logic            [TableRowW-1:0]                       row_data;
+  logic            [   Groups-1:0][  EndW-1:0]           row_ends;
   logic            [          1:0][Groups-1:0][EndW-1:0] group_ends;
   logic                                                  engine_read;
   abt_egate_row_t                                        engine_row;
   abt_egate_slot_t                                       list_slot;
+
+  assign engine_row = row_data;
+
+  for (genvar j = 0; j < Groups; j++) begin : g_row_ends
+    assign row_ends[j] = engine_row.runs[j][EndW-1:0];
+  end
 
   abt_egate_lookup u_lookup (
       .clk        (clk),
@@ -226,7 +234,7 @@ module abt_egate_gcl
       .group_ends (group_ends),
       .row_read   (ends_read),
       .row_addr   (ends_addr),
-      .row_ends   (row_data),
+      .row_ends   (row_ends),
       .query_flush(query_flush),
       .query_valid(query_valid),
       .query_bank (oper_bank_q),
@@ -298,7 +306,6 @@ module abt_egate_gcl
   // The found entry's runs and gates are read straight from the lookup
   // result, and its offsets come with it
   assign engine_read = (eng_q == EngLook) && found_valid && !found_miss;
-  assign engine_row = row_data;
   assign list_slot.gates = engine_row.gates;
   assign list_slot.start_ns = found_start;
   assign list_slot.end_ns = found_end;

@@ -13,9 +13,9 @@ module abt_egate_lookup
 
     input logic [1:0][Groups-1:0][EndW-1:0] group_ends,
 
-    output logic                    row_read,
-    output logic [  GroupW:0]       row_addr,
-    input  logic [Groups-1:0][31:0] row_ends,
+    output logic                        row_read,
+    output logic [  GroupW:0]           row_addr,
+    input  logic [Groups-1:0][EndW-1:0] row_ends,
 
     input logic        query_flush,
     input logic        query_valid,
@@ -106,7 +106,7 @@ module abt_egate_lookup
     row_first = '0;
     row_any   = 1'b0;
     for (int j = Groups - 1; j >= 0; j--) begin
-      row_below[j] = ends_beyond(compare_pos_q, row_ends[j][EndW-1:0]);
+      row_below[j] = ends_beyond(compare_pos_q, row_ends[j]);
       if (row_below[j]) begin
         row_first = GroupW'(j);
         row_any   = 1'b1;
@@ -118,7 +118,7 @@ module abt_egate_lookup
   // a row is the end of the group before
   always_comb begin
     if (row_first != '0) begin
-      row_start = row_ends[row_first-1'b1];
+      row_start = 32'(row_ends[row_first-1'b1]);
     end else if (compare_group_q != '0) begin
       row_start = 32'(group_ends[compare_bank_q][compare_group_q-1'b1]);
     end else begin
@@ -140,7 +140,7 @@ module abt_egate_lookup
         found_miss  <= compare_miss_q || !row_any;
         found_index <= {compare_group_q, row_first};
         found_start <= row_start;
-        found_end   <= row_ends[row_first];
+        found_end   <= 32'(row_ends[row_first]);
       end
     end
   end

@@ -102,12 +102,11 @@ module abt_egate_runs
   assign group_full = (slot_index == '1) || last_index;
 
   // Table RAM, free for the passes when neither the engine nor the lookup reads
-  logic                           table_busy;
-  logic                           pass_row_read;
-  logic                           pass_row_write;
-  logic           [TableRowW-1:0] pass_wdata;
-  abt_egate_row_t                 pass_row;
-  abt_egate_row_t                 table_rdata;
+  logic           table_busy;
+  logic           pass_row_read;
+  logic           pass_row_write;
+  abt_egate_row_t pass_row;
+  abt_egate_row_t table_rdata;
 
   assign table_busy = table_read || ends_read;
   assign pass_row_read = (state_q == RunRead) && (pass_q != PassDuration) && !table_busy;
@@ -115,25 +114,15 @@ module abt_egate_runs
                            ((state_q == RunWrite) && (pass_q != PassWrap))) && !table_busy;
 
   // The forward pass leaves each entry's gates and duration in its table
-  // row, which the backward passes read and the table pass overwrites
+  // row, which the backward passes read and the table pass overwrites. End
+  // rows use the same layout, with the offsets in place of the runs.
   always_comb begin
     pass_row.gates = slot_q.gates;
-    pass_row.runs  = '0;
-    if (pass_q == PassDuration) begin
+    pass_row.runs  = acc_q;
+    if ((state_q == RunWrite) && (pass_q == PassDuration)) begin
       pass_row.runs[0] = RunW'(slot_q.duration);
-    end else begin
-      pass_row.runs = acc_q;
     end
   end
-
-  // A row of end offsets, 32 bits each
-  logic [Classes-1:0][31:0] ends_wdata;
-
-  for (genvar c = 0; c < Classes; c++) begin : g_ends
-    assign ends_wdata[c] = 32'(acc_q[c]);
-  end
-
-  assign pass_wdata = (state_q == RunEnds) ? ends_wdata : pass_row;
 
   abt_ram_sp #(
       .Depth(TableRows),
@@ -151,7 +140,7 @@ module abt_egate_runs
       ) : table_row(
           {bank_q, index_q}
       )),
-      .wdata(pass_wdata),
+      .wdata(pass_row),
       .rdata(table_rdata)
   );
 
@@ -166,6 +155,13 @@ module abt_egate_runs
   endfunction
 
   logic [Classes-1:0][RunW:0] run_sum;
+  logic                       end_cut;
+  logic [       31:0]         end_next;
+
+  // An entry ends at its sum, or at the cycle time if it is the last one or
+  // reaches it, and entries after that one last zero
+  assign end_cut  = !ended_q && (sum_q[32] || (sum_q[31:0] >= runs_cycle_time) || last_index);
+  assign end_next = ended_q ? start_q : end_cut ? runs_cycle_time : sum_q[31:0];
 
   for (genvar c = 0; c < Classes; c++) begin : g_sum
     assign run_sum[c] = {1'b0, acc_q[c]} + (RunW + 1)'(slot_q.duration[EndW-1:0]);
@@ -233,22 +229,13 @@ module abt_egate_runs
           end
 
           RunCompute: begin
-            // An entry ends at its sum, or at the cycle time if it is the last
-            // one or reaches it, and entries after that one last zero. The
-            // end offsets gather in acc until their row is written.
+            // The end offsets gather in acc until their row is written
             if (pass_q == PassDuration) begin
-              if (ended_q) begin
-                slot_q.duration   <= '0;
-                acc_q[slot_index] <= RunW'(start_q);
-              end else if (sum_q[32] || (sum_q[31:0] >= runs_cycle_time) || last_index) begin
-                slot_q.duration   <= runs_cycle_time - start_q;
-                start_q           <= runs_cycle_time;
-                ended_q           <= 1'b1;
-                acc_q[slot_index] <= RunW'(runs_cycle_time);
-              end else begin
-                slot_q.duration   <= sum_q[31:0] - start_q;
-                start_q           <= sum_q[31:0];
-                acc_q[slot_index] <= RunW'(sum_q[31:0]);
+              slot_q.duration   <= end_next - start_q;
+              start_q           <= end_next;
+              acc_q[slot_index] <= RunW'(end_next);
+              if (end_cut) begin
+                ended_q <= 1'b1;
               end
             end else if (slot_q.duration != '0) begin
               // Runs grow backward through open entries, saturating. A

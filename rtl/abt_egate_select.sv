@@ -70,30 +70,26 @@ module abt_egate_select
     end
   end
 
-  // Per-class pipeline: time ahead, then whether the head fits in the time
-  // left, then the verdict
+  // Per-class pipeline: time left, then the total need, then the verdict
   logic [Classes-1:0]           ahead_near;
-  logic [Classes-1:0][    31:0] left;
-  logic [Classes-1:0][    31:0] total;
   logic [Classes-1:0][AgeW-1:0] age_q;
+  logic [Classes-1:0][    31:0] left_q;
   logic [Classes-1:0][    31:0] ahead_q;
-  logic [Classes-1:0]           fits_q;
+  logic [Classes-1:0][    31:0] total_q;
   logic [Classes-1:0]           soon_q;
   logic [Classes-1:0]           long_q;
   logic [Classes-1:0]           pass_q;
 
   for (genvar c = 0; c < Classes; c++) begin : g_near
     assign ahead_near[c] = ($signed(ahead_q[c]) <= $signed(LeadNs));
-    assign left[c] = gcl_close_rel[c] - drift_q;
-    assign total[c]      = {16'd0, head_entry[c].need} +
-                           ((head_entry[c].gated && !ahead_q[c][31]) ? ahead_q[c] : 32'd0);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       age_q   <= '0;
+      left_q  <= '0;
       ahead_q <= '0;
-      fits_q  <= '0;
+      total_q <= '0;
       soon_q  <= '0;
       long_q  <= '0;
       pass_q  <= '0;
@@ -106,17 +102,21 @@ module abt_egate_select
           age_q[c] <= age_q[c] + 1'b1;
         end
 
+        left_q[c]  <= gcl_close_rel[c] - drift_q;
         ahead_q[c] <= head_entry[c].sched_ns - sched_q;
-        fits_q[c]  <= !left[c][31] && (left[c] >= total[c]);
 
         // Once due soon a head stays so, which keeps a long wait wrap-safe
         if (!head_new[c] && head_valid[c] && (age_q[c] != '0) &&
             (!head_entry[c].gated || ahead_near[c])) begin
           soon_q[c] <= 1'b1;
         end
+        total_q[c] <= {16'd0, head_entry[c].need} +
+                      ((head_entry[c].gated && !ahead_q[c][31]) ? ahead_q[c] : 32'd0);
         long_q[c]  <= !gcl_longest_never[c] &&
                       ({1'b0, head_entry[c].need} + WindowW'(DropSlackNs) > gcl_longest[c]);
-        pass_q[c] <= gcl_gates[c] && (gcl_close_never[c] || (gcl_settled && fits_q[c]));
+        pass_q[c]  <= gcl_gates[c] &&
+                      (gcl_close_never[c] ||
+                       (gcl_settled && !left_q[c][31] && (left_q[c] >= total_q[c])));
       end
     end
   end

@@ -95,7 +95,7 @@ module abt_egate_tx
   abt_beat_t              stage_out;
   logic      [CountW-1:0] stage_count;
 
-  abt_egate_stage #(
+  abt_sync_fifo #(
       .Width($bits(abt_beat_t)),
       .Depth(StageDepth)
   ) u_stage_fifo (

@@ -28,7 +28,6 @@ rtl/abt_egate_queue.sv
 rtl/abt_egate_remainder.sv
 rtl/abt_egate_runs.sv
 rtl/abt_egate_select.sv
-rtl/abt_egate_stage.sv
 rtl/abt_egate_tx.sv
 rtl/abt_hold.sv
 rtl/abt_hold_add.sv

@@ -211,21 +211,4 @@ bind abt_egate abt_egate_checker u_abt_egate_checker (
     .slot_start            (u_gcl.list_slot.start_ns),
     .slot_end              (u_gcl.list_slot.end_ns)
 );
-
-// The beat staging FIFO keeps the handshakes of abt_sync_fifo
-bind abt_egate_stage abt_sync_fifo_checker #(
-    .Width (Width),
-    .Depth (Depth),
-    .CountW(CountW)
-) u_abt_egate_stage_checker (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (in_valid),
-    .in_ready (in_ready),
-    .in_data  (in_data),
-    .out_valid(out_valid),
-    .out_ready(out_ready),
-    .out_data (out_data),
-    .count    (count)
-);
 // verilator lint_on SYNCASYNCNET

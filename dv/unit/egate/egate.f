@@ -13,9 +13,7 @@ rtl/abt_egate_runs.sv
 rtl/abt_egate_gcl.sv
 rtl/abt_egate_queue.sv
 rtl/abt_egate_select.sv
-rtl/abt_egate_stage.sv
 rtl/abt_egate_tx.sv
 rtl/abt_egate.sv
-dv/checkers/abt_sync_fifo_checker.sv
 dv/checkers/abt_egate_checker.sv
 dv/unit/egate/tb_egate.sv
