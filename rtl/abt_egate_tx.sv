@@ -54,6 +54,7 @@ module abt_egate_tx
     logic              vlan;
     logic [63:0]       pre;
     logic [BeatsW-1:0] beats;
+    logic [2:0]        tail;      // bytes in the last beat, 0 for eight
   } tx_frame_t;
 
   typedef enum logic [2:0] {
@@ -87,23 +88,24 @@ module abt_egate_tx
       .count    (req_count)
   );
 
-  // Staged beats
-  logic                   stage_in_valid;
-  logic                   stage_in_ready;
-  logic                   stage_out_valid;
-  logic                   stage_out_ready;
-  abt_beat_t              stage_out;
-  logic      [CountW-1:0] stage_count;
+  // Staged beats. Only their data are kept, because the frame length gives
+  // each beat's tlast and tkeep exactly as bufm sends them.
+  logic              stage_in_valid;
+  logic              stage_in_ready;
+  logic              stage_out_valid;
+  logic              stage_out_ready;
+  logic [ DataW-1:0] stage_out;
+  logic [CountW-1:0] stage_count;
 
   abt_sync_fifo #(
-      .Width($bits(abt_beat_t)),
+      .Width(DataW),
       .Depth(StageDepth)
   ) u_stage_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (stage_in_valid),
       .in_ready (stage_in_ready),
-      .in_data  (bufm_egate_beat),
+      .in_data  (bufm_egate_beat.data),
       .out_valid(stage_out_valid),
       .out_ready(stage_out_ready),
       .out_data (stage_out),
@@ -208,6 +210,7 @@ module abt_egate_tx
             wr_frame_q.vlan     <= req_out.vlan;
             wr_frame_q.pre      <= '0;
             wr_frame_q.beats    <= BeatsW'((bufm_egate_rdesc.len + LenW'(7)) >> 3);
+            wr_frame_q.tail     <= bufm_egate_rdesc.len[2:0];
             wr_ingress_q        <= bufm_egate_rdesc.ingress[63:0];
             wr_field_q          <= '0;
             wr_beat_q           <= '0;
@@ -273,13 +276,19 @@ module abt_egate_tx
   logic              last_beat;
   logic              start;
   logic [      31:0] due_diff;
+  logic              out_last;
+  logic [ KeepW-1:0] out_keep;
+
+  // Beat on the output and its place in the frame
+  assign out_last = ((in_frame_q ? rd_beat_q : '0) == ready_out.beats - 1'b1);
+  assign out_keep = !out_last || (ready_out.tail == '0) ? '1 : (KeepW'(1) << ready_out.tail) - 1'b1;
 
   assign start = start_ready_q && ready_out_valid && (!ready_out.gated || due_q);
   assign m_eth_tvalid = (closing_q && init_done) ||
                         (!closing_q && stage_out_valid && (in_frame_q || start));
   assign handshake = m_eth_tvalid && m_eth_tready;
   assign first_beat = handshake && !closing_q && !in_frame_q;
-  assign last_beat = handshake && !closing_q && stage_out.last;
+  assign last_beat = handshake && !closing_q && out_last;
   assign stage_out_ready = handshake && !closing_q;
   assign ready_out_ready = last_beat;
 
@@ -300,7 +309,7 @@ module abt_egate_tx
       end
 
       if (first_beat) begin
-        in_frame_q <= !stage_out.last;
+        in_frame_q <= !out_last;
       end else if (last_beat) begin
         in_frame_q <= 1'b0;
       end
@@ -361,9 +370,9 @@ module abt_egate_tx
 
   // Output beat, with the new field patched into a Sync
   always_comb begin
-    m_eth_tdata = stage_out.data;
-    m_eth_tkeep = stage_out.keep;
-    m_eth_tlast = stage_out.last;
+    m_eth_tdata = stage_out;
+    m_eth_tkeep = out_keep;
+    m_eth_tlast = out_last;
     m_eth_tuser = 1'b0;
     if (closing_q) begin
       m_eth_tdata = '0;
@@ -402,7 +411,8 @@ module abt_egate_tx
   assign egate_csr_sent = last_beat;
 
   logic unused_tx;
-  assign unused_tx = ^{req_count, req_in_ready, ready_count, bufm_egate_rdesc.head,
+  assign unused_tx = ^{req_count, req_in_ready, ready_count, bufm_egate_beat.keep,
+                       bufm_egate_rdesc.head,
                        bufm_egate_rdesc.tail, bufm_egate_rdesc.tclass, bufm_egate_rdesc.stream,
                        bufm_egate_rdesc.seq, bufm_egate_rdesc.flags, bufm_egate_rdesc.ingress.frac};
 

@@ -53,7 +53,17 @@ module abt_egate_checker
     input logic [31:0] lookup_cycle,
     input logic        engine_read,
     input logic [31:0] slot_start,
-    input logic [31:0] slot_end
+    input logic [31:0] slot_end,
+
+    // Staged beats and the frame length
+    input logic        beat_fire,
+    input logic        beat_last,
+    input logic [ 7:0] beat_keep,
+    input logic [11:0] beat_index,
+    input logic [11:0] frame_beats,
+    input logic [ 2:0] frame_tail,
+    input logic        table_read,
+    input logic        ends_read
 );
 
   logic handshake;
@@ -158,6 +168,18 @@ module abt_egate_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     lookup_found && lookup_miss |-> lookup_pos >= lookup_cycle);
 
+  // Egate stages only beat data and rebuilds tlast and tkeep from the
+  // length, so every beat from the buffer must match its frame's length
+  a_beat_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    beat_fire |-> (beat_last == (beat_index == frame_beats - 1'b1)) &&
+                  (!beat_last || beat_keep == ((frame_tail == '0) ? 8'hFF :
+                                               (8'h01 << frame_tail) - 1'b1)));
+
+  // The engine and the lookup never want the table RAM in the same clock
+  a_table_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(table_read && ends_read));
+
   // Inputs are not held off for long
   a_seq_stall :
   assert property (@(posedge clk) disable iff (!rst_n || !init_done)
@@ -209,6 +231,14 @@ bind abt_egate abt_egate_checker u_abt_egate_checker (
     .lookup_cycle          (u_gcl.oper_cycle_q),
     .engine_read           (u_gcl.engine_read),
     .slot_start            (u_gcl.list_slot.start_ns),
-    .slot_end              (u_gcl.list_slot.end_ns)
+    .slot_end              (u_gcl.list_slot.end_ns),
+    .beat_fire             (u_tx.beat_fire),
+    .beat_last             (bufm_egate_beat.last),
+    .beat_keep             (bufm_egate_beat.keep),
+    .beat_index            (u_tx.wr_beat_q),
+    .frame_beats           (u_tx.wr_frame_q.beats),
+    .frame_tail            (u_tx.wr_frame_q.tail),
+    .table_read            (u_gcl.engine_read),
+    .ends_read             (u_gcl.ends_read)
 );
 // verilator lint_on SYNCASYNCNET
