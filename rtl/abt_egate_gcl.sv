@@ -642,7 +642,6 @@ module abt_egate_gcl
   logic            near_borrow_q;
   logic [31:NearW] near_low_q;
   logic [    32:0] near_low_diff;
-  logic [    31:0] near_switch_high_q;
   logic [    31:0] near_local_high_q;
   logic [    31:0] near_high_q;
   logic [31:NearW] near_low_d_q;
@@ -656,28 +655,28 @@ module abt_egate_gcl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      floor_q            <= '0;
-      known_age_q        <= '0;
-      near_borrow_q      <= 1'b0;
-      near_low_q         <= '0;
-      near_switch_high_q <= '0;
-      near_local_high_q  <= '0;
-      near_high_q        <= '0;
-      near_low_d_q       <= '0;
-      near_q             <= 1'b0;
+      floor_q           <= '0;
+      known_age_q       <= '0;
+      near_borrow_q     <= 1'b0;
+      near_low_q        <= '0;
+      near_local_high_q <= '0;
+      near_high_q       <= '0;
+      near_low_d_q      <= '0;
+      near_q            <= 1'b0;
     end else begin
       // Taken from the undelayed time, so that it follows a step at once
       if (!(rem_start && !rem_for_realign) && (switch_calc_q || change || rewrite || step)) begin
         floor_q <= tbase_local_time.ns[31:0] + SwitchMarginNs;
       end
 
-      // Distance to the instant, in halves over three clocks
+      // Distance to the instant, in halves over three clocks. The instant
+      // needs no delay of its own, because the distance is only used three
+      // clocks after the instant is set.
       known_age_q <= switch_known_q ? {known_age_q[1:0], 1'b1} : '0;
       near_borrow_q <= near_low_diff[32];
       near_low_q <= near_low_diff[31:NearW];
-      near_switch_high_q <= switch_time_q[63:32];
       near_local_high_q <= local_q[63:32];
-      near_high_q <= near_switch_high_q - near_local_high_q - {31'd0, near_borrow_q};
+      near_high_q <= switch_time_q[63:32] - near_local_high_q - {31'd0, near_borrow_q};
       near_low_d_q <= near_low_q;
       near_q <= ((near_high_q == '0) && (near_low_d_q == '0)) ||
                 ((near_high_q == '1) && (near_low_d_q == '1));

@@ -141,8 +141,6 @@ module abt_egate_tx
   logic      [BeatsW-1:0] wr_beat_q;
   logic      [      63:0] wr_field_q;
   logic      [      63:0] wr_ingress_q;
-  logic      [      31:0] wr_sum_low_q;
-  logic      [      31:0] wr_sum_high_q;
   logic                   wr_carry_q;
   logic                   wr_last_seen_q;
   logic                   wr_field_done_q;
@@ -173,8 +171,6 @@ module abt_egate_tx
       wr_beat_q       <= '0;
       wr_field_q      <= '0;
       wr_ingress_q    <= '0;
-      wr_sum_low_q    <= '0;
-      wr_sum_high_q   <= '0;
       wr_carry_q      <= 1'b0;
       wr_last_seen_q  <= 1'b0;
       wr_field_done_q <= 1'b0;
@@ -234,21 +230,23 @@ module abt_egate_tx
           end
         end
 
-        // pre = correctionField + latency - ingress, in 32-bit halves
+        // pre = correctionField + latency - ingress, in 32-bit halves. The
+        // sum with the latency is kept in the field register, whose bytes
+        // have all arrived by now.
         WrAddLow: begin
-          {wr_carry_q, wr_sum_low_q} <= {1'b0, wr_field_q[31:0]} + {1'b0, csr_egate_latency};
+          {wr_carry_q, wr_field_q[31:0]} <= {1'b0, wr_field_q[31:0]} + {1'b0, csr_egate_latency};
           wr_q <= WrAddHigh;
         end
 
         WrAddHigh: begin
-          wr_sum_high_q <= wr_field_q[63:32] + {31'd0, wr_carry_q};
-          {wr_carry_q, wr_frame_q.pre[31:0]} <= {1'b0, wr_sum_low_q} +
+          wr_field_q[63:32] <= wr_field_q[63:32] + {31'd0, wr_carry_q};
+          {wr_carry_q, wr_frame_q.pre[31:0]} <= {1'b0, wr_field_q[31:0]} +
                                                 {1'b0, ~wr_ingress_q[31:0]} + 33'd1;
           wr_q <= WrSubHigh;
         end
 
         WrSubHigh: begin
-          wr_frame_q.pre[63:32] <= wr_sum_high_q + ~wr_ingress_q[63:32] + {31'd0, wr_carry_q};
+          wr_frame_q.pre[63:32] <= wr_field_q[63:32] + ~wr_ingress_q[63:32] + {31'd0, wr_carry_q};
           wr_q <= WrPush;
         end
 
