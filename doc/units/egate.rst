@@ -26,7 +26,7 @@ Structure
                        heads in       ^                     |               v
                        flops          |                     v          rdesc, beats
                                       |                  staging and transmit --> m_eth_*
-                  gcl: list flops, ---+                  beat FIFO, due compare,
+                  gcl: list RAM,   ---+                  beat FIFO, due compare,
                        lookup, cycle engine,             correctionField patch
                        run table, remainder
 
@@ -34,13 +34,13 @@ Structure
 file                       contents
 =========================  ============================================================
 abt_egate.sv               unit top, start-up gating of the inputs
-abt_egate_pkg.sv           queue entry and frame record types
+abt_egate_pkg.sv           queue entry, frame record and run table row types
 abt_egate_queue.sv         class queues (next RAM, entry RAM, heads and tails)
 abt_egate_select.sv        eligibility pipeline, strict priority, bufm request, drops
 abt_egate_gcl.sv           cycle engine, change requests, realignment, switch bound
-abt_egate_list.sv          both gate list banks and their end offsets, in flops
-abt_egate_lookup.sv        pipelined search of the running entry by position
-abt_egate_runs.sv          end offsets, run table and longest window per class
+abt_egate_list.sv          both gate list banks in one RAM, read-back port
+abt_egate_lookup.sv        two-level search of the running entry by position
+abt_egate_runs.sv          end offsets, run table and longest window per class, table RAM
 abt_egate_remainder.sv     sequential 64-by-32-bit remainder
 abt_egate_tx.sv            staging, release, correction, closing beat
 =========================  ============================================================
@@ -265,23 +265,29 @@ frame needs 1,220 + 128 = 1,348 ns. At 3,500 ns into the cycle it has
 1,500 ns left and starts. At 3,700 ns it has 1,300 ns left and waits for
 entry 3.
 
-Both banks sit in flops at their true size (``abt_egate_list``), each
-entry as software wrote it and beside it the end offset of the entry in the
-cycle. The end offsets are written by the run table's forward pass (see
-below), so they always belong to the list's own cycle time and length. The
-lookup compares against all 64 end offsets of the oper bank at once. The
-read-back has a port of its own, and the cycle engine and the run-table
-passes share a second one, on which the engine wins and a pass waits a
-clock. The run table holds both banks, because the engine keeps reading the
-oper table while the admin table is built.
+The entries of both banks sit in one RAM as software wrote them
+(``abt_egate_list``). Writes go first, then the read-back port, which reads
+only when its address changes or an entry has been written. The run-table
+passes take the clocks that are left.
 
-====================  =========  ====================================  ========================
-array                 shape      read by                               implementation
-====================  =========  ====================================  ========================
-entries               128 x 40   read-back, run-table passes           flops
-end offsets           128 x 32   lookup (oper bank), engine, passes    flops
-run table             128 x 256  cycle engine                          one fakeram7_256x256
-====================  =========  ====================================  ========================
+Everything the cycle engine and the lookup read sits in the table RAM, one
+fakeram7_256x256 macro. A table row holds the runs of one entry (31 bits
+per class, because a run never reaches 2\ :sup:`31` ns) and the entry's
+gates. An end row holds the end offsets of eight entries in the same
+layout. The end offset of every eighth entry is also kept in flops for the
+first step of the lookup. The table RAM holds both banks, because the
+engine keeps reading the oper bank while the admin bank is built. The
+engine and the lookup never read it in the same clock, and a run pass
+waits for a clock in which neither does.
+
+====================  ==========  ====================================  ==========================
+array                 shape       read by                               implementation
+====================  ==========  ====================================  ==========================
+entries               128 x 40    read-back, forward pass               two fakeram7_256x32
+table rows            128 x 256   cycle engine, backward passes         fakeram7_256x256
+end rows              16 x 256    lookup (oper bank)                    same macro, rows 128-143
+group ends            16 x 30     lookup (oper bank)                    flops
+====================  ==========  ====================================  ==========================
 
 Change requests
 ^^^^^^^^^^^^^^^
@@ -304,9 +310,10 @@ difference, one bit per clock, with one 32-bit subtract per step. The
 instant is known 75 clocks after the request. The run table takes about
 4 clocks per entry in each of three passes (768 clocks for 64 entries,
 2.1 us), which the 4,096 ns margin covers. The first pass walks the entries
-forward and writes each entry's end offset beside it, which is the
-interval sum clamped to the cycle time as described above. The two
-backward passes build the table.
+forward and finds each entry's end offset, which is the interval sum
+clamped to the cycle time as described above. It writes the offsets in
+rows of eight and leaves the gates and duration of each entry in its table
+row. The two backward passes read those rows back and build the table.
 
 When local time reaches the instant and the run table is ready, the banks
 swap, ``egate_csr_qbv_switched`` pulses, ``change_pending`` falls and the
@@ -337,11 +344,13 @@ Finding the running entry
 
 After a switch or a realignment the engine knows the cycle start and must
 find the entry that local time is in. The entry at offset p is the first
-entry whose end offset is greater than p. ``abt_egate_lookup`` compares p
-with all 64 end offsets of the oper bank in parallel, split into 16-bit
-halves, in one stage and picks the lowest hit with a priority encoder in
-the next. A position at or beyond the cycle time is a miss. The search
-takes 3 clocks whatever the entry, and no loop walks the list.
+entry whose end offset is greater than p, and because end offsets never
+decrease, it lies in the first group of eight whose last end offset is
+greater than p. ``abt_egate_lookup`` compares p with the eight group ends
+in flops and reads that group's end row in one clock. In the next it
+compares p with the eight end offsets of the row and picks the lowest hit
+with a priority encoder. A position at or beyond the cycle time is a miss.
+The search takes 3 clocks whatever the entry, and no loop walks the list.
 
 ===========  ==============================================================
 clock        after a switch in clock s (or the end of a realignment)
@@ -412,6 +421,10 @@ with 8 clocks of bufm latency). At 10 Gb/s they take about 27.
 A frame never has a gap. Its first beat leaves only with 8 beats staged,
 and bufm then delivers faster than the port takes them.
 
+The staging FIFO keeps only the 64 data bits of each beat. tlast and tkeep
+follow from the frame length in the read descriptor, which is how bufm
+forms them, and the checker asserts that every beat from bufm matches.
+
 Because only one frame is committed ahead, short frames are limited by the
 fetch. With 8 clocks of bufm latency and the MAC always ready the testbench
 measured 20.96 clocks per 60-byte frame, where 10 Gb/s needs one every
@@ -478,6 +491,7 @@ step and change request together                       realignment first, then t
 switch while a realignment runs                        cannot happen, a step drops the instant and a miss follows a switch
 ``enable`` toggled                                     takes effect in the next clock, the list keeps running
 read-back of the address being written                 the old value, then the new one a clock later
+read-back address change with an entry write           the entry shows one clock later, abt_csr never does both
 seq and hold valid together                            hold first
 enqueue during a dequeue                               the enqueue waits one or two clocks
 drop candidate and send candidate together             the drop goes first
@@ -506,18 +520,35 @@ Synthesis
 The unit alone was synthesized onto ASAP7 and timed at the slow corner
 with ``bash syn/run_synth.sh abt_egate`` (2.778 ns, before placement).
 
-=========================  ==========================================
-cells                      128,050
-macros                     4 (3 fakeram7_2048x39, 1 fakeram7_256x256)
-worst slack                +622.8 ps, TNS 0
-worst slack, gate list     +689.0 ps
-=========================  ==========================================
+=========================  ===========================================================
+cells                      53,805
+macros                     6 (3 fakeram7_2048x39, 1 fakeram7_256x256, 2 fakeram7_256x32)
+worst slack                +758.1 ps, TNS 0
+worst slack, gate list     +787.9 ps
+=========================  ===========================================================
 
 The three fakeram7_2048x39 macros hold the queues' next-pointer and entry
-RAMs and the fakeram7_256x256 the run table. The worst path lies in the
-class queues (``hold_egate_valid`` to the enqueue register). Most of the
-cells are the gate list flops, their read multiplexers and the lookup's
-128 comparators of 16 bits.
+RAMs, the fakeram7_256x256 the run table and the end rows, and the two
+fakeram7_256x32 the entries of both banks. The worst path lies in the
+class queues (``hold_egate_valid`` to the enqueue register).
+
+A hierarchical run (``SYNTH_HIERARCHICAL=1``) gives the cells of each
+block. It keeps the blocks apart, so its total is 58,442 instead of
+53,805.
+
+=================================  ======  =====  ============================================
+block                              cells   flops  largest parts
+=================================  ======  =====  ============================================
+gcl (cycle engine, switch bound)   15,084  2,001  per-class runs, close and bound datapaths
+select                             8,765   1,002  per-class time left, time ahead and verdict
+runs (run table passes)            8,605   1,137  per-class accumulators, group end offsets
+staging FIFO                       8,229   1,551  24 beats of 64 bits
+queue                              6,026   823    head entries of eight classes
+tx                                 5,155   765    frame records, correction
+lookup                             3,830   140    16 comparators of 30 bits
+remainder                          1,525   176    one 33-bit adder and its operands
+RAM wrappers                       1,219   378    read data held between reads
+=================================  ======  =====  ============================================
 
 Verification
 ^^^^^^^^^^^^
@@ -533,7 +564,9 @@ clocks after it, which leaves as committed. It also checks that no held
 frame is requested more than 160 ns before its S. A gate monitor compares
 the engine's gates and close instants with the model in every clock once
 the entry is found, except within 30 ns of an entry boundary. The checker
-module adds the handshake, no-gap and lookup assertions.
+module adds the handshake, no-gap and lookup assertions, and checks that
+every beat from bufm matches its frame's length and that the engine and
+the lookup never read the table RAM in the same clock.
 
 The tests that check gates use a MAC model paced like a 10 Gb/s MAC, a
 beat every 2.3 clocks on average and 6 idle clocks after each frame,
