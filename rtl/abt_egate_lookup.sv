@@ -54,13 +54,6 @@ module abt_egate_lookup
     return (pos[31:EndW] == '0) && (pos[EndW-1:0] < end_ns);
   endfunction
 
-  // Group ends of the bank searched. A new query only comes after the one
-  // before has finished or been flushed, so the second stage reads the same
-  // bank through them.
-  logic [Groups-1:0][EndW-1:0] bank_ends;
-
-  assign bank_ends = group_ends[query_bank_q];
-
   // First group that ends beyond the position
   logic [Groups-1:0] group_below;
   logic [GroupW-1:0] group_first;
@@ -70,7 +63,7 @@ module abt_egate_lookup
     group_first = '0;
     group_any   = 1'b0;
     for (int g = Groups - 1; g >= 0; g--) begin
-      group_below[g] = ends_beyond(query_pos_q, bank_ends[g]);
+      group_below[g] = ends_beyond(query_pos_q, group_ends[query_bank_q][g]);
       if (group_below[g]) begin
         group_first = GroupW'(g);
         group_any   = 1'b1;
@@ -83,6 +76,7 @@ module abt_egate_lookup
 
   logic              compare_valid_q;
   logic              compare_miss_q;
+  logic              compare_bank_q;
   logic [GroupW-1:0] compare_group_q;
   logic [      31:0] compare_pos_q;
 
@@ -90,11 +84,13 @@ module abt_egate_lookup
     if (!rst_n) begin
       compare_valid_q <= 1'b0;
       compare_miss_q  <= 1'b0;
+      compare_bank_q  <= 1'b0;
       compare_group_q <= '0;
       compare_pos_q   <= '0;
     end else begin
       compare_valid_q <= query_valid_q && !query_flush;
       compare_miss_q  <= (query_pos_q >= query_cycle) || !group_any;
+      compare_bank_q  <= query_bank_q;
       compare_group_q <= group_first;
       compare_pos_q   <= query_pos_q;
     end
@@ -124,7 +120,7 @@ module abt_egate_lookup
     if (row_first != '0) begin
       row_start = 32'(row_ends[row_first-1'b1]);
     end else if (compare_group_q != '0) begin
-      row_start = 32'(bank_ends[compare_group_q-1'b1]);
+      row_start = 32'(group_ends[compare_bank_q][compare_group_q-1'b1]);
     end else begin
       row_start = '0;
     end
