@@ -1,9 +1,9 @@
-// Gate control list and cycle engine. The banks sit in flops with the end
-// offset of every entry, and the engine runs the oper bank on local time. It
-// finds the running entry after a switch or a step with a pipelined lookup
-// and prefetches each following entry the same way, so gates and close times
-// change together. The remainder engine gives the switch instant of a change
-// request and realigns the cycle after a step.
+// Gate control list and cycle engine. The banks sit in one RAM as software
+// wrote them, and the engine runs the oper bank on local time. It finds the
+// running entry after a switch or a step with a pipelined lookup over the end
+// offsets and prefetches each following entry the same way, so gates and
+// close times change together. The remainder engine gives the switch instant
+// of a change request and realigns the cycle after a step.
 module abt_egate_gcl
   import abt_pkg::*;
   import abt_egate_pkg::*;
@@ -23,12 +23,12 @@ module abt_egate_gcl
     input abt_step_t tbase_step,
 
     // Running list
-    output logic                     gcl_settled,
-    output logic [Classes-1:0]       gcl_gates,
-    output logic [Classes-1:0][31:0] gcl_close,
-    output logic [Classes-1:0]       gcl_close_never,
-    output logic [Classes-1:0][31:0] gcl_longest,
-    output logic [Classes-1:0]       gcl_longest_never
+    output logic                            gcl_settled,
+    output logic [Classes-1:0]              gcl_gates,
+    output logic [Classes-1:0][       31:0] gcl_close_rel,
+    output logic [Classes-1:0]              gcl_close_never,
+    output logic [Classes-1:0][WindowW-1:0] gcl_longest,
+    output logic [Classes-1:0]              gcl_longest_never
 );
 
   localparam logic [31:0] SwitchMarginNs = 32'd4096;
@@ -40,7 +40,7 @@ module abt_egate_gcl
     EngQuery,
     EngLook,
     EngSum,
-    EngClose,
+    EngStart,
     EngRun
   } eng_state_e;
 
@@ -83,14 +83,10 @@ module abt_egate_gcl
   assign gcl_ram_data  = init_busy_q ? '0 : csr_qbv_ctl.entry;
 
   // Both banks
-  logic                                                runs_end_write;
-  logic            [QbvIndexW:0]                       runs_end_addr;
-  logic            [       31:0]                       runs_end_ns;
-  logic            [QbvIndexW:0]                       runs_list_addr;
-  logic            [QbvIndexW:0]                       engine_addr;
-  abt_egate_slot_t                                     list_slot;
-  logic                                                engine_read;
-  logic            [        1:0][QbvEntries-1:0][31:0] list_ends;
+  logic                          runs_list_read;
+  logic            [QbvIndexW:0] runs_list_addr;
+  logic                          runs_list_stall;
+  abt_gate_entry_t               runs_list_entry;
 
   abt_egate_list u_list (
       .clk             (clk),
@@ -98,14 +94,12 @@ module abt_egate_gcl
       .list_write      (gcl_ram_write),
       .list_write_addr (gcl_ram_addr),
       .list_write_entry(gcl_ram_data),
-      .end_write       (runs_end_write),
-      .end_write_addr  (runs_end_addr),
-      .end_write_ns    (runs_end_ns),
       .readback_addr   ({csr_qbv_read_bank, csr_qbv_read_index}),
       .readback_entry  (egate_csr_qbv_entry),
-      .slot_read_addr  (engine_read ? engine_addr : runs_list_addr),
-      .slot_read       (list_slot),
-      .list_ends       (list_ends)
+      .pass_read       (runs_list_read),
+      .pass_addr       (runs_list_addr),
+      .pass_stall      (runs_list_stall),
+      .pass_entry      (runs_list_entry)
   );
 
   // Local time, one clock late
@@ -168,57 +162,79 @@ module abt_egate_gcl
     FinHigh
   } fin_state_e;
 
-  fin_state_e                       fin_q;
-  logic                             fin_realign_q;
-  logic                             fin_subtract_q;
-  logic       [         63:0]       fin_base_q;
-  logic       [         31:0]       fin_offset_q;
-  logic                             fin_carry_q;
-  logic       [         31:0]       fin_low_q;
+  fin_state_e                                            fin_q;
+  logic                                                  fin_realign_q;
+  logic                                                  fin_subtract_q;
+  logic                                                  fin_from_base_q;
+  logic            [         31:0]                       fin_offset_q;
+  logic                                                  fin_carry_q;
+  logic            [         31:0]                       fin_low_q;
 
   // Cycle engine
-  eng_state_e                       eng_q;
-  logic       [         63:0]       cycle_start_q;
-  logic                             cycle_carry_q;
-  logic       [         31:0]       pos_q;
-  logic                             pos_fresh_q;
-  logic       [         31:0]       entry_end_q;
-  logic       [  Classes-1:0]       gates_q;
-  logic       [  Classes-1:0][31:0] close_q;
-  logic                             find_switch_q;
-  logic                             next_wrap_q;
-  logic       [  Classes-1:0]       next_gates_q;
-  logic       [         31:0]       next_end_q;
-  logic       [  Classes-1:0][31:0] next_runs_q;
-  logic       [         31:0]       next_start_q;
-  logic       [  Classes-1:0][31:0] next_close_q;
-  logic                             realign_q;
-  logic                             catching_q;
-  logic                             switched_q;
+  eng_state_e                                            eng_q;
+  logic            [         63:0]                       cycle_start_q;
+  logic                                                  cycle_carry_q;
+  logic            [         31:0]                       pos_q;
+  logic                                                  pos_fresh_q;
+  logic            [         31:0]                       entry_end_q;
+  logic            [  Classes-1:0]                       gates_q;
+  logic            [         31:0]                       entry_start_q;
+  logic            [  Classes-1:0][  RunW-1:0]           entry_runs_q;
+  logic                                                  find_switch_q;
+  logic                                                  next_wrap_q;
+  logic            [  Classes-1:0]                       next_gates_q;
+  logic            [         31:0]                       next_end_q;
+  logic            [  Classes-1:0][  RunW-1:0]           next_runs_q;
+  logic            [         31:0]                       next_start_q;
+  logic                                                  realign_q;
+  logic                                                  catching_q;
+  logic                                                  switched_q;
 
-  logic                             advance;
-  logic                             entry_wrap;
-  logic                             start_moved;
-  logic                             find_realign;
-  logic                             change;
-  logic                             step;
-  logic                             overtaken;
-  logic                             rewrite;
-  logic                             request_ok;
-  logic                             switch_now;
+  logic                                                  advance;
+  logic                                                  entry_wrap;
+  logic                                                  start_moved;
+  logic                                                  find_realign;
+  logic                                                  change;
+  logic                                                  step;
+  logic                                                  overtaken;
+  logic                                                  rewrite;
+  logic                                                  request_ok;
+  logic                                                  switch_now;
 
   // Lookup
-  logic                             query_flush;
-  logic                             query_valid;
-  logic       [         31:0]       query_pos;
-  logic                             found_valid;
-  logic                             found_miss;
-  logic       [QbvIndexW-1:0]       found_index;
+  logic                                                  query_flush;
+  logic                                                  query_valid;
+  logic            [         31:0]                       query_pos;
+  logic                                                  found_valid;
+  logic                                                  found_miss;
+  logic            [QbvIndexW-1:0]                       found_index;
+  logic            [         31:0]                       found_start;
+  logic            [         31:0]                       found_end;
+
+  // Table RAM rows. End rows carry eight end offsets where table rows carry
+  // the runs.
+  logic                                                  ends_read;
+  logic            [     GroupW:0]                       ends_addr;
+  logic            [TableRowW-1:0]                       row_data;
+  logic            [   Groups-1:0][  EndW-1:0]           row_ends;
+  logic            [          1:0][Groups-1:0][EndW-1:0] group_ends;
+  logic                                                  engine_read;
+  abt_egate_row_t                                        engine_row;
+  abt_egate_slot_t                                       list_slot;
+
+  assign engine_row = row_data;
+
+  for (genvar j = 0; j < Groups; j++) begin : g_row_ends
+    assign row_ends[j] = engine_row.runs[j][EndW-1:0];
+  end
 
   abt_egate_lookup u_lookup (
       .clk        (clk),
       .rst_n      (rst_n),
-      .list_ends  (list_ends),
+      .group_ends (group_ends),
+      .row_read   (ends_read),
+      .row_addr   (ends_addr),
+      .row_ends   (row_ends),
       .query_flush(query_flush),
       .query_valid(query_valid),
       .query_bank (oper_bank_q),
@@ -226,36 +242,38 @@ module abt_egate_gcl
       .query_cycle(oper_cycle_q),
       .found_valid(found_valid),
       .found_miss (found_miss),
-      .found_index(found_index)
+      .found_index(found_index),
+      .found_start(found_start),
+      .found_end  (found_end)
   );
 
   // Run table
-  logic                     runs_start;
-  logic                     runs_done;
-  logic [Classes-1:0][31:0] runs_read_data;
-  logic [Classes-1:0][31:0] runs_longest;
-  logic [Classes-1:0]       runs_never;
-  logic [Classes-1:0][31:0] admin_first;
-  logic [Classes-1:0][31:0] admin_longest;
-  logic [Classes-1:0]       admin_never;
+  logic                            runs_start;
+  logic                            runs_done;
+  logic [Classes-1:0][WindowW-1:0] runs_longest;
+  logic [Classes-1:0]              runs_never;
+  logic [Classes-1:0][       31:0] admin_first;
+  logic [Classes-1:0][WindowW-1:0] admin_longest;
+  logic [Classes-1:0]              admin_never;
 
   abt_egate_runs u_runs (
       .clk               (clk),
       .rst_n             (rst_n),
+      .runs_list_read    (runs_list_read),
       .runs_list_addr    (runs_list_addr),
-      .runs_list_stall   (engine_read),
-      .runs_list_slot    (list_slot),
-      .runs_end_write    (runs_end_write),
-      .runs_end_addr     (runs_end_addr),
-      .runs_end_ns       (runs_end_ns),
+      .runs_list_stall   (runs_list_stall),
+      .runs_list_entry   (runs_list_entry),
       .runs_start        (runs_start),
       .runs_bank         (~oper_bank_q),
       .runs_cycle_time   (change ? csr_qbv_ctl.cycle_time : admin_cycle_q),
       .runs_list_length  (change ? csr_qbv_ctl.list_length : admin_length_q),
       .runs_done         (runs_done),
-      .runs_read         (engine_read),
-      .runs_read_addr    (engine_addr),
-      .runs_read_data    (runs_read_data),
+      .table_read        (engine_read),
+      .table_addr        ({oper_bank_q, found_index}),
+      .ends_read         (ends_read),
+      .ends_addr         (ends_addr),
+      .row_data          (row_data),
+      .group_ends        (group_ends),
       .runs_switch       (switch_now),
       .runs_longest      (runs_longest),
       .runs_never        (runs_never),
@@ -285,9 +303,12 @@ module abt_egate_gcl
   assign overtaken = advance && !entry_wrap && (entry_end_q != '0) && (pos_q >= next_end_q);
   assign advance = (eng_q == EngRun) && pos_fresh_q && (pos_q >= entry_end_q);
 
-  // The found entry and its runs are read straight from the lookup result
+  // The found entry's runs and gates are read straight from the lookup
+  // result, and its offsets come with it
   assign engine_read = (eng_q == EngLook) && found_valid && !found_miss;
-  assign engine_addr = {oper_bank_q, found_index};
+  assign list_slot.gates = engine_row.gates;
+  assign list_slot.start_ns = found_start;
+  assign list_slot.end_ns = found_end;
   assign find_realign = (eng_q == EngLook) && found_valid && found_miss && find_switch_q && !step &&
                         !switch_now;
 
@@ -309,22 +330,34 @@ module abt_egate_gcl
   always_comb begin
     rem_start       = 1'b0;
     rem_for_realign = 1'b0;
-    rem_subtrahend  = cycle_start_q;
-    rem_offset      = '0;
-    rem_divisor     = oper_cycle_q;
     if (rem_user_q == RemFree && fin_q == FinIdle && !step && !change && !rewrite &&
         !cycle_carry_q) begin
       if (realign_q && oper_valid_q) begin
         rem_start       = 1'b1;
         rem_for_realign = 1'b1;
       end else if (switch_calc_q) begin
-        rem_start      = 1'b1;
-        rem_subtrahend = admin_base_q;
-        rem_offset     = SwitchMarginNs;
-        rem_divisor    = admin_cycle_q;
+        rem_start = 1'b1;
       end
     end
   end
+
+  // Operands of the run in progress. Each stays put while its user runs,
+  // because anything that moves it also drops the run.
+  assign rem_subtrahend = (rem_user_q == RemSwitch) ? admin_base_q : cycle_start_q;
+  assign rem_offset     = (rem_user_q == RemSwitch) ? SwitchMarginNs : 32'd0;
+  assign rem_divisor    = (rem_user_q == RemSwitch) ? admin_cycle_q : oper_cycle_q;
+
+  // The base and the remainder stay in place while the result is finished,
+  // because nothing starts the remainder again before then and a request
+  // that moves the base drops the result
+  logic [63:0] fin_base;
+  logic [31:0] fin_high;
+  logic [31:0] rem_cycle_left;
+
+  assign fin_base = fin_from_base_q ? admin_base_q : rem_sum;
+  assign fin_high = fin_base[63:32] + {32{fin_subtract_q}} + {31'd0, fin_carry_q};
+  assign rem_cycle_left = ((rem_user_q == RemRealign) ? oper_cycle_q : admin_cycle_q) -
+                          rem_remainder;
 
   // Change requests, steps and the remainder engine
   always_ff @(posedge clk or negedge rst_n) begin
@@ -345,7 +378,7 @@ module abt_egate_gcl
       fin_q            <= FinIdle;
       fin_realign_q    <= 1'b0;
       fin_subtract_q   <= 1'b0;
-      fin_base_q       <= '0;
+      fin_from_base_q  <= 1'b0;
       fin_offset_q     <= '0;
       fin_carry_q      <= 1'b0;
       fin_low_q        <= '0;
@@ -370,18 +403,17 @@ module abt_egate_gcl
         fin_q         <= FinLow;
         fin_realign_q <= (rem_user_q == RemRealign);
         if (rem_user_q == RemRealign) begin
-          fin_subtract_q <= 1'b1;
-          fin_base_q <= rem_sum;
-          fin_offset_q   <= !rem_negative ? rem_remainder :
-                            rem_zero ? 32'd0 : oper_cycle_q - rem_remainder;
+          fin_subtract_q  <= 1'b1;
+          fin_from_base_q <= 1'b0;
+          fin_offset_q    <= !rem_negative ? rem_remainder : rem_zero ? 32'd0 : rem_cycle_left;
         end else if (rem_negative) begin
-          fin_subtract_q <= 1'b0;
-          fin_base_q     <= admin_base_q;
-          fin_offset_q   <= '0;
+          fin_subtract_q  <= 1'b0;
+          fin_from_base_q <= 1'b1;
+          fin_offset_q    <= '0;
         end else begin
-          fin_subtract_q <= 1'b0;
-          fin_base_q     <= rem_sum;
-          fin_offset_q   <= rem_zero ? 32'd0 : admin_cycle_q - rem_remainder;
+          fin_subtract_q  <= 1'b0;
+          fin_from_base_q <= 1'b0;
+          fin_offset_q    <= rem_zero ? 32'd0 : rem_cycle_left;
         end
       end
 
@@ -389,7 +421,7 @@ module abt_egate_gcl
         FinIdle: ;
 
         FinLow: begin
-          {fin_carry_q, fin_low_q} <= {1'b0, fin_base_q[31:0]} +
+          {fin_carry_q, fin_low_q} <= {1'b0, fin_base[31:0]} +
                                       {1'b0, fin_subtract_q ? ~fin_offset_q : fin_offset_q} +
                                       {32'd0, fin_subtract_q};
           fin_q <= FinHigh;
@@ -398,7 +430,7 @@ module abt_egate_gcl
         FinHigh: begin
           fin_q <= FinIdle;
           if (!fin_realign_q) begin
-            switch_time_q  <= {fin_base_q[63:32] + {31'd0, fin_carry_q}, fin_low_q};
+            switch_time_q  <= {fin_high, fin_low_q};
             switch_known_q <= 1'b1;
           end
         end
@@ -482,14 +514,14 @@ module abt_egate_gcl
       pos_fresh_q   <= 1'b0;
       entry_end_q   <= '0;
       gates_q       <= '0;
-      close_q       <= '0;
+      entry_start_q <= '0;
+      entry_runs_q  <= '0;
       find_switch_q <= 1'b0;
       next_wrap_q   <= 1'b0;
       next_gates_q  <= '0;
       next_end_q    <= '0;
       next_runs_q   <= '0;
       next_start_q  <= '0;
-      next_close_q  <= '0;
       catching_q    <= 1'b1;
       switched_q    <= 1'b0;
     end else begin
@@ -521,7 +553,7 @@ module abt_egate_gcl
         catching_q    <= 1'b1;
         switched_q    <= 1'b1;
       end else if (fin_q == FinHigh && fin_realign_q) begin
-        cycle_start_q <= {fin_base_q[63:32] + 32'hFFFF_FFFF + {31'd0, fin_carry_q}, fin_low_q};
+        cycle_start_q <= {fin_high, fin_low_q};
         cycle_carry_q <= 1'b0;
         entry_end_q   <= '0;
         find_switch_q <= 1'b0;
@@ -553,24 +585,23 @@ module abt_egate_gcl
           // The entry starts where the one before it ends
           EngSum: begin
             next_gates_q <= list_slot.gates;
-            next_end_q <= list_slot.end_ns;
-            next_runs_q <= runs_read_data;
-            next_start_q <= cycle_start_q[31:0] + (next_wrap_q ? oper_cycle_q : list_slot.start_ns);
-            eng_q <= EngClose;
+            next_end_q   <= list_slot.end_ns;
+            next_runs_q  <= engine_row.runs;
+            next_start_q <= next_wrap_q ? oper_cycle_q : list_slot.start_ns;
+            eng_q        <= EngStart;
           end
 
-          EngClose: begin
-            for (int c = 0; c < Classes; c++) begin
-              next_close_q[c] <= next_start_q + next_runs_q[c];
-            end
-            eng_q <= EngRun;
+          EngStart: begin
+            next_start_q <= cycle_start_q[31:0] + next_start_q;
+            eng_q        <= EngRun;
           end
 
           EngRun: begin
             if (advance) begin
-              entry_end_q <= next_end_q;
-              gates_q     <= next_gates_q;
-              close_q     <= next_close_q;
+              entry_end_q   <= next_end_q;
+              gates_q       <= next_gates_q;
+              entry_start_q <= next_start_q;
+              entry_runs_q  <= next_runs_q;
               if (entry_wrap) begin
                 {cycle_carry_q, cycle_start_q[31:0]} <= {1'b0, cycle_start_q[31:0]} +
                                                         {1'b0, oper_cycle_q};
@@ -611,7 +642,6 @@ module abt_egate_gcl
   logic            near_borrow_q;
   logic [31:NearW] near_low_q;
   logic [    32:0] near_low_diff;
-  logic [    31:0] near_switch_high_q;
   logic [    31:0] near_local_high_q;
   logic [    31:0] near_high_q;
   logic [31:NearW] near_low_d_q;
@@ -625,28 +655,28 @@ module abt_egate_gcl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      floor_q            <= '0;
-      known_age_q        <= '0;
-      near_borrow_q      <= 1'b0;
-      near_low_q         <= '0;
-      near_switch_high_q <= '0;
-      near_local_high_q  <= '0;
-      near_high_q        <= '0;
-      near_low_d_q       <= '0;
-      near_q             <= 1'b0;
+      floor_q           <= '0;
+      known_age_q       <= '0;
+      near_borrow_q     <= 1'b0;
+      near_low_q        <= '0;
+      near_local_high_q <= '0;
+      near_high_q       <= '0;
+      near_low_d_q      <= '0;
+      near_q            <= 1'b0;
     end else begin
       // Taken from the undelayed time, so that it follows a step at once
       if (!(rem_start && !rem_for_realign) && (switch_calc_q || change || rewrite || step)) begin
         floor_q <= tbase_local_time.ns[31:0] + SwitchMarginNs;
       end
 
-      // Distance to the instant, in halves over three clocks
+      // Distance to the instant, in halves over three clocks. The instant
+      // needs no delay of its own, because the distance is only used three
+      // clocks after the instant is set.
       known_age_q <= switch_known_q ? {known_age_q[1:0], 1'b1} : '0;
       near_borrow_q <= near_low_diff[32];
       near_low_q <= near_low_diff[31:NearW];
-      near_switch_high_q <= switch_time_q[63:32];
       near_local_high_q <= local_q[63:32];
-      near_high_q <= near_switch_high_q - near_local_high_q - {31'd0, near_borrow_q};
+      near_high_q <= switch_time_q[63:32] - near_local_high_q - {31'd0, near_borrow_q};
       near_low_d_q <= near_low_q;
       near_q <= ((near_high_q == '0) && (near_low_d_q == '0)) ||
                 ((near_high_q == '1) && (near_low_d_q == '1));
@@ -659,17 +689,24 @@ module abt_egate_gcl
   assign admin_ready = bound_known && runs_done;
 
   // Close of each class across the switch: a gate still open at the instant
-  // closes where the new list first closes it
+  // closes where the new list first closes it. The running entry closes a
+  // class at its start plus the class's run, and we carry every close as a
+  // time relative to local time, which selection brings up to date.
+  logic                     take_entry;
+  logic [       31:0]       entry_start_next;
+  logic [       31:0]       elapsed_q;
   logic [Classes-1:0][31:0] close_rel_a_q;
-  logic [Classes-1:0][31:0] close_a_q;
-  logic [Classes-1:0][31:0] new_close_a_q;
+  logic                     admin_ready_a_q;
   logic [Classes-1:0]       new_never_a_q;
   logic [Classes-1:0]       old_never_a_q;
   logic [       31:0]       bound_rel_a_q;
   logic                     apply_a_q;
   logic [Classes-1:0][31:0] close_out_q;
-  logic [Classes-1:0]       never_out_q;
-  logic [Classes-1:0]       open_at_bound;
+
+  assign take_entry       = advance && !query_flush;
+  assign entry_start_next = take_entry ? next_start_q : entry_start_q;
+  logic [Classes-1:0] never_out_q;
+  logic [Classes-1:0] open_at_bound;
 
   // Times relative to now, within 2^31 ns either way
   function automatic logic not_before(input logic [31:0] later, input logic [31:0] earlier);
@@ -682,32 +719,34 @@ module abt_egate_gcl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      close_rel_a_q <= '0;
-      close_a_q     <= '0;
-      new_close_a_q <= '0;
-      new_never_a_q <= '0;
-      old_never_a_q <= '1;
-      bound_rel_a_q <= '0;
-      apply_a_q     <= 1'b0;
-      close_out_q   <= '0;
-      never_out_q   <= '1;
+      elapsed_q       <= '0;
+      close_rel_a_q   <= '0;
+      admin_ready_a_q <= 1'b0;
+      new_never_a_q   <= '0;
+      old_never_a_q   <= '1;
+      bound_rel_a_q   <= '0;
+      apply_a_q       <= 1'b0;
+      close_out_q     <= '0;
+      never_out_q     <= '1;
     end else begin
-      bound_rel_a_q <= bound_ns - local_q[31:0];
-      apply_a_q     <= bound_apply;
-      old_never_a_q <= run_never;
+      elapsed_q       <= tbase_local_time.ns[31:0] - entry_start_next;
+      bound_rel_a_q   <= bound_ns - local_q[31:0];
+      apply_a_q       <= bound_apply;
+      // The admin runs stay as they are for three clocks after a new pass
+      // starts, so they need no copy of their own here
+      admin_ready_a_q <= admin_ready;
+      old_never_a_q   <= run_never;
       for (int c = 0; c < Classes; c++) begin
-        close_rel_a_q[c] <= close_q[c] - local_q[31:0];
-        close_a_q[c]     <= close_q[c];
-        new_close_a_q[c] <= bound_ns + (admin_ready ? admin_first[c] : 32'd0);
+        close_rel_a_q[c] <= 32'(entry_runs_q[c]) - elapsed_q;
         new_never_a_q[c] <= admin_ready && admin_never[c];
       end
 
       for (int c = 0; c < Classes; c++) begin
         if (apply_a_q && open_at_bound[c]) begin
-          close_out_q[c] <= new_close_a_q[c];
+          close_out_q[c] <= bound_rel_a_q + (admin_ready_a_q ? admin_first[c] : 32'd0);
           never_out_q[c] <= new_never_a_q[c];
         end else begin
-          close_out_q[c] <= close_a_q[c];
+          close_out_q[c] <= close_rel_a_q[c];
           never_out_q[c] <= old_never_a_q[c];
         end
       end
@@ -728,8 +767,8 @@ module abt_egate_gcl
 
   // Longest windows: with a switch pending a head is kept if either list
   // can take it, and nothing is dropped until the new list is known
-  logic [Classes-1:0][31:0] longest_q;
-  logic [Classes-1:0]       longest_never_q;
+  logic [Classes-1:0][WindowW-1:0] longest_q;
+  logic [Classes-1:0]              longest_never_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -749,7 +788,7 @@ module abt_egate_gcl
 
   assign gcl_settled                         = !catching_q && (catching_d_q == '0);
   assign gcl_gates                           = run_gates;
-  assign gcl_close                           = close_out_q;
+  assign gcl_close_rel                       = close_out_q;
   assign gcl_close_never                     = never_out_q;
   assign gcl_longest                         = longest_q;
   assign gcl_longest_never                   = longest_never_q;

@@ -54,6 +54,7 @@ module abt_egate_tx
     logic              vlan;
     logic [63:0]       pre;
     logic [BeatsW-1:0] beats;
+    logic [2:0]        tail;      // bytes in the last beat, 0 for eight
   } tx_frame_t;
 
   typedef enum logic [2:0] {
@@ -87,23 +88,24 @@ module abt_egate_tx
       .count    (req_count)
   );
 
-  // Staged beats
-  logic                   stage_in_valid;
-  logic                   stage_in_ready;
-  logic                   stage_out_valid;
-  logic                   stage_out_ready;
-  abt_beat_t              stage_out;
-  logic      [CountW-1:0] stage_count;
+  // Staged beats. Only their data are kept, because the frame length gives
+  // each beat's tlast and tkeep exactly as bufm sends them.
+  logic              stage_in_valid;
+  logic              stage_in_ready;
+  logic              stage_out_valid;
+  logic              stage_out_ready;
+  logic [ DataW-1:0] stage_out;
+  logic [CountW-1:0] stage_count;
 
   abt_sync_fifo #(
-      .Width($bits(abt_beat_t)),
+      .Width(DataW),
       .Depth(StageDepth)
   ) u_stage_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (stage_in_valid),
       .in_ready (stage_in_ready),
-      .in_data  (bufm_egate_beat),
+      .in_data  (bufm_egate_beat.data),
       .out_valid(stage_out_valid),
       .out_ready(stage_out_ready),
       .out_data (stage_out),
@@ -139,8 +141,6 @@ module abt_egate_tx
   logic      [BeatsW-1:0] wr_beat_q;
   logic      [      63:0] wr_field_q;
   logic      [      63:0] wr_ingress_q;
-  logic      [      31:0] wr_sum_low_q;
-  logic      [      31:0] wr_sum_high_q;
   logic                   wr_carry_q;
   logic                   wr_last_seen_q;
   logic                   wr_field_done_q;
@@ -171,8 +171,6 @@ module abt_egate_tx
       wr_beat_q       <= '0;
       wr_field_q      <= '0;
       wr_ingress_q    <= '0;
-      wr_sum_low_q    <= '0;
-      wr_sum_high_q   <= '0;
       wr_carry_q      <= 1'b0;
       wr_last_seen_q  <= 1'b0;
       wr_field_done_q <= 1'b0;
@@ -187,13 +185,13 @@ module abt_egate_tx
         if (wr_beat_q == field_last_beat || bufm_egate_beat.last) begin
           wr_field_done_q <= 1'b1;
         end
-        // Capture the correctionField bytes
-        for (int lane = 0; lane < KeepW; lane++) begin
-          for (int k = 0; k < FieldBytes; k++) begin
-            if ((int'(wr_beat_q) * KeepW + lane) ==
-                (wr_frame_q.vlan ? FieldTagged : FieldUntagged) + k) begin
-              wr_field_q[63-8*k-:8] <= bufm_egate_beat.data[8*lane+:8];
-            end
+        // Capture the correctionField bytes, each from its own beat and lane
+        for (int k = 0; k < FieldBytes; k++) begin
+          if (!wr_frame_q.vlan && (wr_beat_q == BeatsW'((FieldUntagged + k) / KeepW))) begin
+            wr_field_q[63-8*k-:8] <= bufm_egate_beat.data[8*((FieldUntagged+k)%KeepW)+:8];
+          end
+          if (wr_frame_q.vlan && (wr_beat_q == BeatsW'((FieldTagged + k) / KeepW))) begin
+            wr_field_q[63-8*k-:8] <= bufm_egate_beat.data[8*((FieldTagged+k)%KeepW)+:8];
           end
         end
       end
@@ -208,6 +206,7 @@ module abt_egate_tx
             wr_frame_q.vlan     <= req_out.vlan;
             wr_frame_q.pre      <= '0;
             wr_frame_q.beats    <= BeatsW'((bufm_egate_rdesc.len + LenW'(7)) >> 3);
+            wr_frame_q.tail     <= bufm_egate_rdesc.len[2:0];
             wr_ingress_q        <= bufm_egate_rdesc.ingress[63:0];
             wr_field_q          <= '0;
             wr_beat_q           <= '0;
@@ -231,21 +230,23 @@ module abt_egate_tx
           end
         end
 
-        // pre = correctionField + latency - ingress, in 32-bit halves
+        // pre = correctionField + latency - ingress, in 32-bit halves. The
+        // sum with the latency is kept in the field register, whose bytes
+        // have all arrived by now.
         WrAddLow: begin
-          {wr_carry_q, wr_sum_low_q} <= {1'b0, wr_field_q[31:0]} + {1'b0, csr_egate_latency};
+          {wr_carry_q, wr_field_q[31:0]} <= {1'b0, wr_field_q[31:0]} + {1'b0, csr_egate_latency};
           wr_q <= WrAddHigh;
         end
 
         WrAddHigh: begin
-          wr_sum_high_q <= wr_field_q[63:32] + {31'd0, wr_carry_q};
-          {wr_carry_q, wr_frame_q.pre[31:0]} <= {1'b0, wr_sum_low_q} +
+          wr_field_q[63:32] <= wr_field_q[63:32] + {31'd0, wr_carry_q};
+          {wr_carry_q, wr_frame_q.pre[31:0]} <= {1'b0, wr_field_q[31:0]} +
                                                 {1'b0, ~wr_ingress_q[31:0]} + 33'd1;
           wr_q <= WrSubHigh;
         end
 
         WrSubHigh: begin
-          wr_frame_q.pre[63:32] <= wr_sum_high_q + ~wr_ingress_q[63:32] + {31'd0, wr_carry_q};
+          wr_frame_q.pre[63:32] <= wr_field_q[63:32] + ~wr_ingress_q[63:32] + {31'd0, wr_carry_q};
           wr_q <= WrPush;
         end
 
@@ -273,13 +274,19 @@ module abt_egate_tx
   logic              last_beat;
   logic              start;
   logic [      31:0] due_diff;
+  logic              out_last;
+  logic [ KeepW-1:0] out_keep;
+
+  // Beat on the output and its place in the frame
+  assign out_last = ((in_frame_q ? rd_beat_q : '0) == ready_out.beats - 1'b1);
+  assign out_keep = !out_last || (ready_out.tail == '0) ? '1 : (KeepW'(1) << ready_out.tail) - 1'b1;
 
   assign start = start_ready_q && ready_out_valid && (!ready_out.gated || due_q);
   assign m_eth_tvalid = (closing_q && init_done) ||
                         (!closing_q && stage_out_valid && (in_frame_q || start));
   assign handshake = m_eth_tvalid && m_eth_tready;
   assign first_beat = handshake && !closing_q && !in_frame_q;
-  assign last_beat = handshake && !closing_q && stage_out.last;
+  assign last_beat = handshake && !closing_q && out_last;
   assign stage_out_ready = handshake && !closing_q;
   assign ready_out_ready = last_beat;
 
@@ -300,7 +307,7 @@ module abt_egate_tx
       end
 
       if (first_beat) begin
-        in_frame_q <= !stage_out.last;
+        in_frame_q <= !out_last;
       end else if (last_beat) begin
         in_frame_q <= 1'b0;
       end
@@ -361,9 +368,9 @@ module abt_egate_tx
 
   // Output beat, with the new field patched into a Sync
   always_comb begin
-    m_eth_tdata = stage_out.data;
-    m_eth_tkeep = stage_out.keep;
-    m_eth_tlast = stage_out.last;
+    m_eth_tdata = stage_out;
+    m_eth_tkeep = out_keep;
+    m_eth_tlast = out_last;
     m_eth_tuser = 1'b0;
     if (closing_q) begin
       m_eth_tdata = '0;
@@ -371,12 +378,12 @@ module abt_egate_tx
       m_eth_tlast = 1'b1;
       m_eth_tuser = 1'b1;
     end else if (ready_out.sync && in_frame_q) begin
-      for (int lane = 0; lane < KeepW; lane++) begin
-        for (int k = 0; k < FieldBytes; k++) begin
-          if ((int'(rd_beat_q) * KeepW + lane) ==
-              (ready_out.vlan ? FieldTagged : FieldUntagged) + k) begin
-            m_eth_tdata[8*lane+:8] = corr_value[63-8*k-:8];
-          end
+      for (int k = 0; k < FieldBytes; k++) begin
+        if (!ready_out.vlan && (rd_beat_q == BeatsW'((FieldUntagged + k) / KeepW))) begin
+          m_eth_tdata[8*((FieldUntagged+k)%KeepW)+:8] = corr_value[63-8*k-:8];
+        end
+        if (ready_out.vlan && (rd_beat_q == BeatsW'((FieldTagged + k) / KeepW))) begin
+          m_eth_tdata[8*((FieldTagged+k)%KeepW)+:8] = corr_value[63-8*k-:8];
         end
       end
     end
@@ -402,7 +409,8 @@ module abt_egate_tx
   assign egate_csr_sent = last_beat;
 
   logic unused_tx;
-  assign unused_tx = ^{req_count, req_in_ready, ready_count, bufm_egate_rdesc.head,
+  assign unused_tx = ^{req_count, req_in_ready, ready_count, bufm_egate_beat.keep,
+                       bufm_egate_rdesc.head,
                        bufm_egate_rdesc.tail, bufm_egate_rdesc.tclass, bufm_egate_rdesc.stream,
                        bufm_egate_rdesc.seq, bufm_egate_rdesc.flags, bufm_egate_rdesc.ingress.frac};
 

@@ -57,7 +57,7 @@ class abt_cfg;
     r2e_default_class = 0;
     for (int c = 0; c < 8; c++) begin
       e2r_reserve[c] = c == 7 ? 1404 : 0;
-      r2e_reserve[c] = c == 7 ? 1570 : 0;
+      r2e_reserve[c] = c == 7 ? 1612 : 0;
       e2r_shared_limit[c] = 2047;
       r2e_shared_limit[c] = 2047;
     end
@@ -166,6 +166,11 @@ class abt_expect;
   bit gate_maybe;
   bit seen;
   int cells;
+  int steps_seen;
+  int steps_pending;
+  bit alt_drop_valid;
+  abt_drop_e alt_drop;
+  bit must_drop;
 endclass
 
 // Per-stream sequence window
@@ -175,7 +180,7 @@ class abt_seq_state;
   bit [63:0] history;
   int unsigned run;
   int unsigned span;
-  bit [31:0] last_slice;
+  bit [79:0] last_slice;
 endclass
 
 class abt_seq_model;
@@ -203,14 +208,16 @@ class abt_seq_model;
     s.span = 0;
   endfunction
 
-  // Rules in the order of the window table; FateDrop comes with the reason
-  function abt_fate_e check(int stream, bit [15:0] seq, abt_tb_time_t now, output abt_drop_e drop);
+  // Rules in the order of the window table; FateDrop comes with the reason. The time is
+  // schedule time extended so that it never wraps, which makes the timeout exact for a
+  // silence of any length.
+  function abt_fate_e check(int stream, bit [15:0] seq, bit [111:0] now, output abt_drop_e drop);
     abt_seq_state s;
     bit [15:0] ahead;
     bit [15:0] behind;
-    bit [31:0] slice;
+    bit [79:0] slice;
     s = streams[stream];
-    slice = now[63:32];
+    slice = now[111:32];
     drop = DropDuplicate;
     ahead = seq - s.high;
     behind = s.high - seq;
@@ -227,7 +234,7 @@ class abt_seq_model;
       s.history = ahead >= 64 ? 64'h1 : ((s.history << ahead) | 64'h1);
       s.high = seq;
       s.span = s.span + ahead > 63 ? 63 : s.span + ahead;
-    end else if (cfg.seq_timeout != 0 && slice - s.last_slice >= 32'(cfg.seq_timeout)) begin
+    end else if (cfg.seq_timeout != 0 && slice - s.last_slice >= 80'(cfg.seq_timeout)) begin
       resyncs++;
       abt_cover::hit("seq_timeout");
       rebase(s, seq);
@@ -249,6 +256,8 @@ class abt_seq_model;
   endfunction
 endclass
 
+localparam longint TurnNs = longint'(Slots) * longint'(SlotNs);
+
 // Schedule offset records kept at backward steps
 class abt_offset_record;
   abt_tb_time_t boundary;
@@ -267,6 +276,8 @@ class abt_hold_model;
   abt_tb_time_t last_offset;
   int slot_count[longint];
   longint margin_ns = 2_000;
+  abt_tb_time_t announced[int];
+  int last_announced;
 
   function new(abt_cfg cfg, abt_time_monitor tmon);
     this.cfg = cfg;
@@ -280,6 +291,25 @@ class abt_hold_model;
     raised_since_step = 0;
     last_offset = 0;
     slot_count.delete();
+    announced.delete();
+    last_announced = 0;
+  endfunction
+
+  // A forward step about to be written. A frame that arrives before time_o shows it may
+  // still be judged after it, so such frames get the fates of both sides.
+  function void announce_forward(abt_tb_time_t size);
+    int ordinal;
+    ordinal = tmon.jump_cycle.size() > last_announced ? tmon.jump_cycle.size() : last_announced;
+    ordinal++;
+    announced[ordinal] = size;
+    last_announced = ordinal;
+  endfunction
+
+  function int steps_by(longint unsigned cycle);
+    int n;
+    n = 0;
+    foreach (tmon.jump_cycle[i]) if (tmon.jump_cycle[i] <= cycle) n++;
+    return n;
   endfunction
 
   function bit retired(abt_offset_record r, abt_tb_time_t now_sched);
@@ -320,32 +350,22 @@ class abt_hold_model;
     return longint'(s[79:16] >> 8);
   endfunction
 
-  // Fate of a held frame arriving at schedule time now, in the order of the policy table.
-  // Decisions within margin_ns of a threshold come back as FateMaybe.
-  function abt_fate_e admit(abt_expect e, abt_tb_time_t now, output abt_drop_e drop, output bit late_release,
-                            output bit late_release_maybe);
+  // The policy table at schedule time now, without changing any state
+  function abt_fate_e policies(abt_expect e, abt_tb_time_t release_time, abt_tb_time_t now, output abt_drop_e drop,
+                               output bit late_release, output bit late_release_maybe, output bit below_floor);
     longint ahead_ns;
-    abt_tb_time_t release_time;
     abt_fate_e fate;
-    follow_steps(now);
-    release_time = e.ingress + (abt_tb_time_t'(cfg.bridge_delay) << 16);
-    e.release_sched = release_time + offset_of(release_time);
     ahead_ns = abt_time_diff_ns(e.release_sched, now);
     late_release = 0;
     late_release_maybe = 0;
+    below_floor = 0;
     fate = FateSend;
     drop = DropTooEarly;
     if (ahead_ns > longint'(cfg.max_hold) + margin_ns) return FateDrop;
     if (ahead_ns > longint'(cfg.max_hold) - margin_ns) fate = FateMaybe;
 
-    if (!any_admitted || abt_time_diff(release_time, highest_release) > 0) begin
-      highest_release = release_time;
-      raised_since_step = 1;
-    end
-    any_admitted = 1;
-
     if (floor != null && abt_time_diff(release_time, floor.boundary) <= 0) begin
-      abt_cover::hit("hold_floor_drop");
+      below_floor = 1;
       drop = DropLate;
       return FateDrop;
     end
@@ -358,15 +378,93 @@ class abt_hold_model;
       drop = DropLate;
     end
 
-    if (fate == FateSend) begin
-      if (slot_count[slot_of(e.release_sched)] >= int'(cfg.slot_limit)) begin
-        drop = DropOverflow;
-        return FateDrop;
-      end
-      slot_count[slot_of(e.release_sched)]++;
+    if (fate == FateSend && slot_count[slot_of(e.release_sched)] >= int'(cfg.slot_limit)) begin
+      drop = DropOverflow;
+      return FateDrop;
     end
     if (ahead_ns < -margin_ns) late_release = 1;
     else if (ahead_ns < margin_ns) late_release_maybe = 1;
+    return fate;
+  endfunction
+
+  // Fate of a held frame arriving at schedule time now, in the order of the policy table.
+  // Decisions within margin_ns of a threshold come back as FateMaybe, and so do frames whose
+  // fate depends on which side of an announced forward step they are judged, or on how long
+  // they may wait before admission (stall_ns).
+  function abt_fate_e admit(abt_expect e, abt_tb_time_t now, longint stall_ns, output abt_drop_e drop,
+                            output bit late_release, output bit late_release_maybe);
+    abt_tb_time_t release_time;
+    abt_tb_time_t judged_at;
+    abt_fate_e fate;
+    abt_fate_e side_fate;
+    abt_drop_e side_drop;
+    bit side_late;
+    bit side_late_maybe;
+    bit below_floor;
+    bit any_sent;
+    bit all_sent;
+    bit any_late;
+    bit all_late;
+    bit passed_early;
+    bit listed;
+    abt_drop_e drops[$];
+
+    follow_steps(now);
+    release_time = e.ingress + (abt_tb_time_t'(cfg.bridge_delay) << 16);
+    e.release_sched = release_time + offset_of(release_time);
+    e.steps_seen = steps_by(e.commit_cycle);
+    e.steps_pending = 0;
+    while (announced.exists(e.steps_seen + e.steps_pending + 1)) e.steps_pending++;
+
+    judged_at = now;
+    any_sent = 0;
+    all_sent = 1;
+    any_late = 0;
+    all_late = 1;
+    late_release_maybe = 0;
+    passed_early = 0;
+    for (int k = 0; k <= e.steps_pending + (stall_ns > 0); k++) begin
+      if (k > e.steps_pending) judged_at += abt_ns(stall_ns);
+      else if (k > 0) judged_at += announced[e.steps_seen + k];
+      side_fate = policies(e, release_time, judged_at, side_drop, side_late, side_late_maybe, below_floor);
+      if (below_floor) abt_cover::hit("hold_floor_drop");
+      if (!(side_fate == FateDrop && side_drop == DropTooEarly)) passed_early = 1;
+      if (side_fate != FateDrop) any_sent = 1;
+      if (side_fate != FateSend) begin
+        all_sent = 0;
+        listed = 0;
+        foreach (drops[i]) if (drops[i] == side_drop) listed = 1;
+        if (!listed) drops.push_back(side_drop);
+      end
+      if (side_fate != FateDrop) begin
+        any_late |= side_late;
+        all_late &= side_late;
+        late_release_maybe |= side_late_maybe || side_fate == FateMaybe;
+      end
+    end
+    if (e.steps_pending > 0 && drops.size() > 0 && any_sent) abt_cover::hit("hold_step_either_side");
+
+    // Only a frame that passes the too-early test raises the largest admitted R
+    if (passed_early && (!any_admitted || abt_time_diff(release_time, highest_release) > 0)) begin
+      highest_release = release_time;
+      raised_since_step = 1;
+    end
+    if (passed_early) any_admitted = 1;
+
+    if (drops.size() > 2) abt_log::error("hold model", "at most two drop reasons for one frame",
+                                         $sformatf("%0d", drops.size()));
+    drop = drops.size() > 0 ? drops[0] : DropTooEarly;
+    if (drops.size() > 1) begin
+      e.alt_drop_valid = 1;
+      e.alt_drop = drops[1];
+    end
+    e.must_drop = !any_sent;
+    if (all_sent) begin
+      fate = FateSend;
+      slot_count[slot_of(e.release_sched)]++;
+    end else fate = any_sent || drops.size() > 1 ? FateMaybe : FateDrop;
+    late_release = any_late && all_late && !late_release_maybe;
+    if (any_late && !all_late) late_release_maybe = 1;
     return fate;
   endfunction
 endclass

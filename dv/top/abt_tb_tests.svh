@@ -97,6 +97,8 @@ class abt_tests;
   abt_rng rng;
   longint unsigned start_cycle;
   longint unsigned init_cycles;
+  int steps_written;
+  int unsigned scheduled_jumbo_frames;
 
   function new(virtual abt_ctl_if ctl);
     this.ctl = ctl;
@@ -316,6 +318,8 @@ class abt_tests;
       "hop_time_changes": test_hop_time_changes();
       "hop_gptp": test_hop_gptp();
       "hop_sched_reserve": test_hop_sched_reserve();
+      "hop_sched_bunch": test_hop_sched_bunch();
+      "seq_timeout_load": test_seq_timeout_load();
       "held_floor_record": test_hold_floor_record();
       "gates_switch": test_gates_switch();
       "gates_jumbo_switch": test_gates_jumbo_switch();
@@ -328,6 +332,11 @@ class abt_tests;
       "seq_config": test_seq_config();
       "qbv_ignored": test_qbv_ignored();
       "slew_rate_zero": test_slew_rate_zero();
+      "steps_forward_many": test_steps_forward_many();
+      "steps_epoch_alias": test_steps_epoch_alias();
+      "steps_close_pair": test_steps_close_pair();
+      "steps_mixed": test_steps_mixed();
+      "steps_edge": test_steps_edge();
       default: abt_log::error("plusarg +test", "a known test name", name == "" ? "none" : name);
     endcase
     finish();
@@ -348,5 +357,26 @@ class abt_tests;
   extern task test_qbv_ignored();
   extern task test_slew_rate_zero();
   extern task timed_table_write(abt_block_env env, int index, abt_stream_entry_t entry, int delay, output bit written);
+  extern task forward_steps(abt_block_env env, longint sizes_ns[$], int gap_cycles, int lead_cycles);
+  extern task check_steps_seen(abt_block_env env);
+  extern task local_forward_step(abt_block_env env, longint size_ns);
+  extern task both_ends_step(abt_block_env env, longint size_ns);
+  extern task step_back(abt_block_env env, longint size_ns);
+  extern task step_landing(abt_block_env env, abt_tb_time_t size, longint unsigned visible, int latency,
+                           output longint unsigned write_start);
+  extern function abt_tb_time_t time_at(abt_block_env env, longint unsigned cycle);
+  extern task test_steps_forward_many();
+  extern task test_steps_epoch_alias();
+  extern task test_steps_close_pair();
+  extern task test_steps_mixed();
+  extern task test_steps_edge();
+  extern task test_hop_sched_bunch();
+  extern task test_seq_timeout_load();
+  extern function abt_frame numbered_frame(int index, bit [15:0] number);
+  extern function bit [79:0] slice_now();
+  extern task wait_slice_offset(longint unsigned offset_ns);
+  extern task send_runs(int streams[$], longint unsigned offset_ns, output bit [79:0] slice);
+  extern task restart(int streams[$], bit expired, string what);
+  extern task silence_over_load(int streams[$], longint jump_ns, string what);
   `include "abt_tb_tests_gates.svh"
 endclass
