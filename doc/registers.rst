@@ -225,7 +225,7 @@ step both raise ``tbase_step`` (the step applied interrupt).
      - RW
      - 4,096
      - Largest change of the increment per cycle during a slew (units of
-       2^-32 ns). At the reset value, about 343 ppm, a slew of 1 us takes
+       2^-32 ns). At the reset value, about 0.34 ppm, a slew of 1 us takes
        about 2.9 s. A slew written with a rate of 0 starts nothing.
    * - 0x110
      - TBASE_LOAD_FRAC
