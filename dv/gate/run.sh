@@ -1,46 +1,205 @@
 #!/usr/bin/env bash
-# Gate-level run of abt_top at the layout sizes, starting from X in Icarus
-set -euo pipefail
+# Gate-level checks of abt_top at the layout sizes
+set -uo pipefail
 cd "$(dirname "$0")/../.."
 export TMPDIR=/tmp
 
 repo=$PWD
 work=$repo/build/gate
 design=abt_top
+jobs=${GATE_JOBS:-4}
 
-[[ -n ${FLOW_HOME:-} && -f $FLOW_HOME/Makefile ]] || { echo "FLOW_HOME does not point at the flow"; exit 1; }
-command -v iverilog > /dev/null || { echo "iverilog not found"; exit 1; }
+# Wall-clock limits in seconds
+synth_limit=${SYNTH_LIMIT:-5400}
+icarus_limit=${ICARUS_LIMIT:-1800}
+build_limit=${BUILD_LIMIT:-3600}
+run_limit=${RUN_LIMIT:-1800}
+
+# Tools
+missing=0
+[[ -n ${FLOW_HOME:-} && -f $FLOW_HOME/Makefile ]] || { echo "FLOW_HOME does not point at the flow"; missing=1; }
+for tool in iverilog vvp verilator yosys timeout; do
+  command -v $tool > /dev/null || { echo "$tool not found"; missing=1; }
+done
+[[ -x /usr/bin/time ]] || { echo "/usr/bin/time not found"; missing=1; }
+(( missing )) && { echo "make gates: FAIL, tools missing"; exit 1; }
+cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+mkdir -p "$work"
+
+# Results table, one row per check
+rows=()
+failed=0
+
+record() {
+  local name=$1 result=$2 detail=$3 seconds=$4
+  rows+=("$(printf '%-26s %-5s %-44s %6d s' "$name" "$result" "$detail" "$seconds")")
+  [[ $result == PASS ]] || failed=$((failed + 1))
+  echo "$name: $result, $detail, $seconds s"
+}
+
+# Reads the PASS or FAIL line of a testbench log
+verdict() {
+  local log=$1 name=$2 title=$3 seconds=$4 code=$5
+  local line
+  line=$(grep -E "^(PASS|FAIL) $title" "$log" | tail -1)
+  grep -E "^ERROR" "$log" | head -10
+  if (( code == 124 )); then
+    record "$name" FAIL "time-out" "$seconds"
+  elif [[ -z $line ]]; then
+    record "$name" FAIL "no result line, see ${log#$repo/}" "$seconds"
+  elif [[ $line == PASS* && $code -eq 0 ]] && ! grep -qE "^(ERROR|%Error)" "$log"; then
+    record "$name" PASS "${line#*: }" "$seconds"
+  else
+    record "$name" FAIL "${line#*: }" "$seconds"
+  fi
+}
 
 # Netlist
-# Synthesized from a copy of rtl/ with the same config and sizes as make pnr,
-# unless NETLIST names one already made that way.
-rm -rf "$work"
-mkdir -p "$work/src"
+# A netlist is made with the config of make pnr and kept in build/gate/synth.
+# It is synthesized again only when a source, the config or the SDC changed,
+# and NETLIST=<file> uses one made elsewhere the same way.
+synth=$work/synth
+digest=$( (cat rtl/abt_top.f syn/config.mk syn/constraints.sdc
+           grep -v '^\s*\(#\|$\)' rtl/abt_top.f | xargs cat) | sha256sum | cut -d' ' -f1)
 if [[ -n ${NETLIST:-} ]]; then
-  netlist=$NETLIST
+  netlist=$(realpath -m "$NETLIST")
+  echo "netlist: $netlist (given)"
+elif [[ -f $synth/digest && $(cat "$synth/digest") == "$digest" && -f $synth/netlist.v ]]; then
+  netlist=$synth/netlist.v
+  echo "netlist: ${netlist#$repo/}, synthesized earlier from the same sources"
 else
-  cp -a rtl "$work/src/"
-  grep -v '^\s*\(#\|$\)' "$work/src/rtl/abt_top.f" > "$work/src/files.f"
-  echo "synthesizing $design at the layout sizes in ${work#$repo/}"
-  if ! make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/syn/config.mk" WORK_HOME="$work" \
-       DESIGN_NAME="$design" SOURCE_DIR="$work/src" FILE_LIST="$work/src/files.f" LAYOUT_SIZES=1 \
-       synth > "$work/synth.log" 2>&1; then
-    tail -30 "$work/synth.log"
-    echo "synthesis failed, see ${work#$repo/}/synth.log"
-    exit 1
+  rm -rf "$synth"
+  mkdir -p "$synth/src"
+  cp -a rtl "$synth/src/"
+  grep -v '^\s*\(#\|$\)' "$synth/src/rtl/abt_top.f" > "$synth/src/files.f"
+  echo "synthesizing $design at the layout sizes in ${synth#$repo/}"
+  start=$SECONDS
+  timeout "$synth_limit" nice -n 10 /usr/bin/time -v -o "$synth/time.log" \
+    make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/syn/config.mk" WORK_HOME="$synth" \
+    DESIGN_NAME="$design" SOURCE_DIR="$synth/src" FILE_LIST="$synth/src/files.f" LAYOUT_SIZES=1 \
+    synth > "$synth/synth.log" 2>&1
+  code=$?
+  seconds=$((SECONDS - start))
+  result=$synth/results/asap7/$design/base/1_2_yosys.v
+  if (( code != 0 )) || ! grep -q "^module $design\b" "$result" 2>/dev/null; then
+    tail -20 "$synth/synth.log"
+    record synthesis FAIL "$( ((code == 124)) && echo time-out || echo "see ${synth#$repo/}/synth.log")" $seconds
+  else
+    cp "$result" "$synth/netlist.v"
+    echo "$digest" > "$synth/digest"
+    memory=$(awk -F': ' '/Maximum resident/ {printf "%.1f GB", $2 / 1048576}' "$synth/time.log")
+    record synthesis PASS "peak memory ${memory:-not measured}" $seconds
   fi
-  netlist=$work/results/asap7/$design/base/1_2_yosys.v
+  netlist=$synth/netlist.v
 fi
-grep -q "^module $design\b" "$netlist" 2>/dev/null || { echo "no netlist of $design in $netlist"; exit 1; }
 
-# Simulation
-cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
-if ! iverilog -g2012 -o "$work/tb.vvp" -s abt_gate_tb "$repo/dv/gate/abt_gate_tb.sv" "$netlist" \
-     "$cells"/*RVT*.v "$cells/empty.v" "$repo"/rtl/ram_models/*.sv > "$work/compile.log" 2>&1; then
-  grep -v "sorry: ifnone" "$work/compile.log" | tail -20
-  echo "Icarus could not compile the netlist, see ${work#$repo/}/compile.log"
+if ! grep -q "^module $design\b" "$netlist" 2>/dev/null; then
+  echo "no netlist of $design in $netlist"
+  echo "make gates: FAIL"
   exit 1
 fi
-vvp -n "$work/tb.vvp" > "$work/sim.log" 2>&1 || true
-grep -E "^(ERROR|PASS|FAIL|m_radio|m_eth|initialized)" "$work/sim.log" | head -40
-grep -q "^PASS gate test" "$work/sim.log" || { echo "gate-level test failed, see ${work#$repo/}/sim.log"; exit 1; }
+instances=$(grep -cE '^\s+[A-Za-z0-9_]+ +[^ ]+ +\($' "$netlist")
+macros=$(grep -cE '^\s+fakeram7_' "$netlist")
+echo "netlist: $instances instances, $macros of them macros"
+
+# Reset from X in Icarus
+# The ASAP7 cell models start every flop at X, so this is the check that
+# every control output is known once reset is asserted.
+dir=$work/reset
+rm -rf "$dir"
+mkdir -p "$dir"
+start=$SECONDS
+timeout "$icarus_limit" iverilog -g2012 -o "$dir/tb.vvp" -s abt_gate_reset_tb dv/gate/abt_gate_reset_tb.sv \
+  "$netlist" "$cells"/*RVT*.v "$cells/empty.v" rtl/ram_models/*.sv > "$dir/compile.log" 2>&1
+code=$?
+if (( code != 0 )); then
+  grep -v "sorry: ifnone" "$dir/compile.log" | tail -10
+  record "reset from X (Icarus)" FAIL "$( ((code == 124)) && echo time-out || echo "no build, see ${dir#$repo/}/compile.log")" \
+    $((SECONDS - start))
+else
+  compile_seconds=$((SECONDS - start))
+  timeout "$icarus_limit" vvp -n "$dir/tb.vvp" > "$dir/sim.log" 2>&1
+  code=$?
+  verdict "$dir/sim.log" "reset from X (Icarus)" "gate reset test" $((SECONDS - start)) $code
+  echo "  (Icarus compile $compile_seconds s)"
+fi
+
+# Traffic both ways in Verilator
+# Verilator cannot read the UDP tables of the cell models, so Yosys turns the
+# cells into logic from the Liberty files and flattens the netlist. The
+# macros stay black boxes and take our models from rtl/ram_models/.
+dir=$work/traffic
+rm -rf "$dir"
+mkdir -p "$dir"
+start=$SECONDS
+libs=$(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/syn/config.mk" LAYOUT_SIZES=1 --no-print-directory \
+       print-WC_LIB_FILES 2> /dev/null | sed -n 's/^WC_LIB_FILES: //p')
+cell_libs=$(tr ' ' '\n' <<< "$libs" | grep -v '/fakeram' | grep .)
+macro_libs=$(tr ' ' '\n' <<< "$libs" | grep '/fakeram' | grep .)
+script=$dir/flatten.ys
+{
+  for lib in $cell_libs; do echo "read_liberty -ignore_miss_func $lib"; done
+  for lib in $macro_libs; do echo "read_liberty -lib $lib"; done
+  echo "read_verilog $netlist"
+  echo "hierarchy -check -top $design"
+  echo "flatten"
+  echo "opt_clean"
+  echo "stat"
+  echo "write_verilog -noattr $dir/flat.v"
+} > "$script"
+if [[ -z $cell_libs || -z $macro_libs ]]; then
+  record "traffic both ways (Verilator)" FAIL "no cell libraries from the flow" 0
+elif ! timeout "$build_limit" nice -n 10 yosys -q -l "$dir/flatten.log" -s "$script" > /dev/null 2>&1; then
+  tail -10 "$dir/flatten.log"
+  record "traffic both ways (Verilator)" FAIL "netlist not flattened, see ${dir#$repo/}/flatten.log" \
+    $((SECONDS - start))
+else
+  flatten_seconds=$((SECONDS - start))
+  timeout "$build_limit" nice -n 10 verilator --binary --timing -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
+    --x-assign unique --x-initial unique --Mdir "$dir/obj" --top-module abt_gate_tb -o abt_gate_tb \
+    dv/gate/abt_gate_tb.sv "$dir/flat.v" rtl/ram_models/*.sv > "$dir/build.log" 2>&1
+  code=$?
+  build_seconds=$((SECONDS - start - flatten_seconds))
+  if (( code != 0 )); then
+    grep -E "%Error" "$dir/build.log" | head -10
+    record "traffic both ways (Verilator)" FAIL "$( ((code == 124)) && echo time-out || echo "no build, see ${dir#$repo/}/build.log")" \
+      $((SECONDS - start))
+  else
+    timeout "$run_limit" "$dir/obj/abt_gate_tb" +verilator+rand+reset+2 +verilator+seed+1 > "$dir/sim.log" 2>&1
+    code=$?
+    verdict "$dir/sim.log" "traffic both ways (Verilator)" "gate test" $((SECONDS - start)) $code
+    echo "  (flatten $flatten_seconds s, Verilator build $build_seconds s)"
+  fi
+fi
+
+# Same testbenches on the RTL
+# A failure on the netlist that the RTL does not show is a gate-level
+# finding, so the RTL runs are part of the target.
+for bench in abt_gate_reset_tb abt_gate_tb; do
+  dir=$work/rtl-${bench#abt_gate_}
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  start=$SECONDS
+  name="$([[ $bench == abt_gate_tb ]] && echo traffic || echo reset) on the RTL (Verilator)"
+  title="$([[ $bench == abt_gate_tb ]] && echo "gate test" || echo "gate reset test")"
+  if ! timeout "$build_limit" nice -n 10 verilator --binary --timing -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
+       --x-assign unique --x-initial unique -DRTL --Mdir "$dir/obj" --top-module $bench -o $bench \
+       -f rtl/abt_top_lint.f dv/gate/$bench.sv > "$dir/build.log" 2>&1; then
+    grep -E "%Error" "$dir/build.log" | head -10
+    record "$name" FAIL "no build, see ${dir#$repo/}/build.log" $((SECONDS - start))
+    continue
+  fi
+  timeout "$run_limit" "$dir/obj/$bench" +verilator+rand+reset+2 +verilator+seed+1 > "$dir/sim.log" 2>&1
+  verdict "$dir/sim.log" "$name" "$title" $((SECONDS - start)) $?
+done
+
+# Summary
+echo
+echo "netlist ${netlist#$repo/}"
+printf '%s\n' "${rows[@]}"
+if (( failed == 0 )); then
+  echo "make gates: PASS, ${#rows[@]} checks passed"
+else
+  echo "make gates: FAIL, $failed of ${#rows[@]} checks failed"
+  exit 1
+fi
