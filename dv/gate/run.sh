@@ -23,16 +23,16 @@ for tool in iverilog vvp verilator yosys timeout; do
 done
 [[ -x /usr/bin/time ]] || { echo "/usr/bin/time not found"; missing=1; }
 (( missing )) && { echo "make gates: FAIL, tools missing"; exit 1; }
-cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
+models=$FLOW_HOME/platforms/asap7/verilog/stdcell
 mkdir -p "$work"
 
-# Results table, one row per check
+# Results table, one row per step
 rows=()
 failed=0
 
 record() {
   local name=$1 result=$2 detail=$3 seconds=$4
-  rows+=("$(printf '%-26s %-5s %-44s %6d s' "$name" "$result" "$detail" "$seconds")")
+  rows+=("$(printf '%-32s %-5s %-50s %5d s' "$name" "$result" "$detail" "$seconds")")
   [[ $result == PASS ]] || failed=$((failed + 1))
   echo "$name: $result, $detail, $seconds s"
 }
@@ -53,6 +53,27 @@ verdict() {
     record "$name" FAIL "${line#*: }" "$seconds"
   fi
 }
+
+# Both testbenches on the RTL
+# A failure on the netlist that the RTL does not show is a gate-level
+# finding, so the RTL runs come first and are part of the target.
+for bench in abt_gate_reset_tb abt_gate_tb; do
+  dir=$work/rtl-${bench#abt_gate_}
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  start=$SECONDS
+  name="$([[ $bench == abt_gate_tb ]] && echo traffic || echo reset) on the RTL (Verilator)"
+  title="$([[ $bench == abt_gate_tb ]] && echo "gate test" || echo "gate reset test")"
+  if ! timeout "$build_limit" nice -n 10 verilator --binary --timing -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
+       --x-assign unique --x-initial unique -DRTL --Mdir "$dir/obj" --top-module $bench -o $bench \
+       -f rtl/abt_top_lint.f dv/gate/$bench.sv > "$dir/build.log" 2>&1; then
+    grep -E "%Error" "$dir/build.log" | head -10
+    record "$name" FAIL "no build, see ${dir#$repo/}/build.log" $((SECONDS - start))
+    continue
+  fi
+  timeout "$run_limit" "$dir/obj/$bench" +verilator+rand+reset+2 +verilator+seed+1 > "$dir/sim.log" 2>&1
+  verdict "$dir/sim.log" "$name" "$title" $((SECONDS - start)) $?
+done
 
 # Netlist
 # A netlist is made with the config of make pnr and kept in build/gate/synth.
@@ -88,13 +109,15 @@ else
     cp "$result" "$synth/netlist.v"
     echo "$digest" > "$synth/digest"
     memory=$(awk -F': ' '/Maximum resident/ {printf "%.1f GB", $2 / 1048576}' "$synth/time.log")
-    record synthesis PASS "peak memory ${memory:-not measured}" $seconds
+    stat=$synth/reports/asap7/$design/base/synth_stat.txt
+    count=$(awk '$NF == "cells" {print $1; exit}' "$stat" 2> /dev/null)
+    record synthesis PASS "${count:-unknown} cells, peak memory ${memory:-not measured}" $seconds
   fi
   netlist=$synth/netlist.v
 fi
 
 if ! grep -q "^module $design\b" "$netlist" 2>/dev/null; then
-  echo "no netlist of $design in $netlist"
+  record netlist FAIL "no module $design in ${netlist#$repo/}" 0
   echo "make gates: FAIL"
   exit 1
 fi
@@ -109,8 +132,8 @@ dir=$work/reset
 rm -rf "$dir"
 mkdir -p "$dir"
 start=$SECONDS
-timeout "$icarus_limit" iverilog -g2012 -o "$dir/tb.vvp" -s abt_gate_reset_tb dv/gate/abt_gate_reset_tb.sv \
-  "$netlist" "$cells"/*RVT*.v "$cells/empty.v" rtl/ram_models/*.sv > "$dir/compile.log" 2>&1
+timeout "$icarus_limit" nice -n 10 iverilog -g2012 -o "$dir/tb.vvp" -s abt_gate_reset_tb dv/gate/abt_gate_reset_tb.sv \
+  "$netlist" "$models"/*RVT*.v "$models/empty.v" rtl/ram_models/*.sv > "$dir/compile.log" 2>&1
 code=$?
 if (( code != 0 )); then
   grep -v "sorry: ifnone" "$dir/compile.log" | tail -10
@@ -118,7 +141,7 @@ if (( code != 0 )); then
     $((SECONDS - start))
 else
   compile_seconds=$((SECONDS - start))
-  timeout "$icarus_limit" vvp -n "$dir/tb.vvp" > "$dir/sim.log" 2>&1
+  timeout "$icarus_limit" nice -n 10 vvp -n "$dir/tb.vvp" > "$dir/sim.log" 2>&1
   code=$?
   verdict "$dir/sim.log" "reset from X (Icarus)" "gate reset test" $((SECONDS - start)) $code
   echo "  (Icarus compile $compile_seconds s)"
@@ -143,7 +166,7 @@ script=$dir/flatten.ys
   echo "read_verilog $netlist"
   echo "hierarchy -check -top $design"
   echo "flatten"
-  echo "opt_clean"
+  echo "opt_clean -purge"
   echo "stat"
   echo "write_verilog -noattr $dir/flat.v"
 } > "$script"
@@ -155,13 +178,18 @@ elif ! timeout "$build_limit" nice -n 10 yosys -q -l "$dir/flatten.log" -s "$scr
     $((SECONDS - start))
 else
   flatten_seconds=$((SECONDS - start))
-  timeout "$build_limit" nice -n 10 verilator --binary --timing -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
+
+  # Verilator holds about 4 GB until it exits, so the C++ is compiled after
+  # it and at -O0, which takes far less time and memory at this size.
+  timeout "$build_limit" nice -n 10 verilator --cc --exe --main --timing -Wno-fatal -Wno-lint -Wno-style \
     --x-assign unique --x-initial unique --Mdir "$dir/obj" --top-module abt_gate_tb -o abt_gate_tb \
-    dv/gate/abt_gate_tb.sv "$dir/flat.v" rtl/ram_models/*.sv > "$dir/build.log" 2>&1
+    dv/gate/abt_gate_tb.sv "$dir/flat.v" rtl/ram_models/*.sv > "$dir/build.log" 2>&1 &&
+    timeout "$build_limit" nice -n 10 make -C "$dir/obj" -f Vabt_gate_tb.mk -j "$jobs" \
+      OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 >> "$dir/build.log" 2>&1
   code=$?
   build_seconds=$((SECONDS - start - flatten_seconds))
   if (( code != 0 )); then
-    grep -E "%Error" "$dir/build.log" | head -10
+    grep -E "%Error|error:" "$dir/build.log" | head -10
     record "traffic both ways (Verilator)" FAIL "$( ((code == 124)) && echo time-out || echo "no build, see ${dir#$repo/}/build.log")" \
       $((SECONDS - start))
   else
@@ -172,34 +200,13 @@ else
   fi
 fi
 
-# Same testbenches on the RTL
-# A failure on the netlist that the RTL does not show is a gate-level
-# finding, so the RTL runs are part of the target.
-for bench in abt_gate_reset_tb abt_gate_tb; do
-  dir=$work/rtl-${bench#abt_gate_}
-  rm -rf "$dir"
-  mkdir -p "$dir"
-  start=$SECONDS
-  name="$([[ $bench == abt_gate_tb ]] && echo traffic || echo reset) on the RTL (Verilator)"
-  title="$([[ $bench == abt_gate_tb ]] && echo "gate test" || echo "gate reset test")"
-  if ! timeout "$build_limit" nice -n 10 verilator --binary --timing -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
-       --x-assign unique --x-initial unique -DRTL --Mdir "$dir/obj" --top-module $bench -o $bench \
-       -f rtl/abt_top_lint.f dv/gate/$bench.sv > "$dir/build.log" 2>&1; then
-    grep -E "%Error" "$dir/build.log" | head -10
-    record "$name" FAIL "no build, see ${dir#$repo/}/build.log" $((SECONDS - start))
-    continue
-  fi
-  timeout "$run_limit" "$dir/obj/$bench" +verilator+rand+reset+2 +verilator+seed+1 > "$dir/sim.log" 2>&1
-  verdict "$dir/sim.log" "$name" "$title" $((SECONDS - start)) $?
-done
-
 # Summary
 echo
 echo "netlist ${netlist#$repo/}"
 printf '%s\n' "${rows[@]}"
 if (( failed == 0 )); then
-  echo "make gates: PASS, ${#rows[@]} checks passed"
+  echo "make gates: PASS, ${#rows[@]} of ${#rows[@]} steps passed"
 else
-  echo "make gates: FAIL, $failed of ${#rows[@]} checks failed"
+  echo "make gates: FAIL, $failed of ${#rows[@]} steps failed"
   exit 1
 fi

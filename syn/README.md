@@ -76,7 +76,7 @@ The previous figures, before egate's gate list moved into flops and seq gained i
 
 The wheel keeps its 2,048 slots because the slot table is one 2048x39 macro at either size, and fewer slots would also force smaller hold range reset values. 512 cells keep every cell-indexed RAM above 4,096 bits, so they stay macros instead of turning into flops.
 
-Even so, abt_top at these sizes synthesizes to 223,939 cells and 34 macros (measured by `make gates`, which synthesizes it). Most of the logic does not scale with the three sizes: the 256-bit row FIFOs and descriptor FIFOs of both bufm instances, egate's gate control list and the wide datapath registers. So `make pnr` lays the block out unit by unit, each unit at the layout sizes from the same config and SDC. `bash syn/run_pnr.sh abt_stamp` lays out one unit in `build/pnr-stamp/`, and `make pnr` runs every unit in `PNR_UNITS`. The script copies `rtl/` and `syn/` into the build folder first, because the flow reads the config again at every step. The core is filled to 12% only, because the 2048x39 macro is 167 um tall.
+Even so, abt_top at these sizes synthesizes to 294,720 cells and 28 macros (measured by `make gates`, which synthesizes it). It had 223,939 cells and 34 macros before egate's gate list moved into flops. Most of the logic does not scale with the three sizes: the 256-bit row FIFOs and descriptor FIFOs of both bufm instances, egate's gate control list and the wide datapath registers. So `make pnr` lays the block out unit by unit, each unit at the layout sizes from the same config and SDC. `bash syn/run_pnr.sh abt_stamp` lays out one unit in `build/pnr-stamp/`, and `make pnr` runs every unit in `PNR_UNITS`. The script copies `rtl/` and `syn/` into the build folder first, because the flow reads the config again at every step. The core is filled to 12% only, because the 2048x39 macro is 167 um tall.
 
 When the flow is done, the script reads its final report, the router's DRC report and log, and the figures that `pnr_report.tcl` takes from the final database with the extracted parasitics. It stops if any of these or any section in them is missing. A unit passes when every signal net is routed, the router leaves no DRC violation, and neither setup nor hold slack is negative at the WC or the BC corner.
 
@@ -111,8 +111,46 @@ Routed nets and the router DRC count exist only at the end of detailed routing, 
 
 ## Gate-level simulation
 
-`make gates` synthesizes abt_top at the layout sizes into `build/gate/` and runs `dv/gate/abt_gate_tb.sv` on the netlist in Icarus, with the ASAP7 RVT cell models, `empty.v` and our own fakeram models from `rtl/ram_models/`. `NETLIST=<file>` skips the synthesis and uses a netlist made the same way. No flop is initialized, so the run starts from X.
+`make gates` checks the netlist of abt_top at the layout sizes, synthesized with the config of `make pnr` (`LAYOUT_SIZES=1`). It runs two testbenches on that netlist, a reset from X in Icarus and a short run with traffic both ways in Verilator, and runs both on the RTL first. A failure on the netlist that the RTL run does not show is a gate-level finding.
 
-The testbench resets the block and checks from the third reset cycle on that every handshake, `tlast`, `m_eth_tuser`, `pready`, `pslverr` and `irq` output is 0 or 1, and that data are known wherever they are valid. It then sets up one stream in each stream table over APB, checks that a table index of 16 is refused, and sends one discarded frame into each ingress port. Five Ethernet frames of 60 to 513 bytes follow, three of them in the stream, and each must leave on `m_radio` with its trailer. The testbench computes the trailer and its CRC-16/CCITT-FALSE itself, with the sequence number counted per stream and 0xFFF for frames of no stream. At the same time four radio frames of an unheld stream, with valid trailers and sequence numbers 0 to 3, must leave on `m_eth` without their trailer. Both egress ports see random backpressure. At the end every drop counter must read 0, except the two start-up discard counters, which must read 1.
+The netlist is synthesized into `build/gate/synth/` and kept there as `netlist.v`. A later run reuses it as long as `rtl/abt_top.f`, the files it lists, `config.mk` and `constraints.sdc` are unchanged, so after a merge `make gates` synthesizes again by itself. `NETLIST=<file>` uses a netlist made elsewhere the same way.
 
-The testbench passes on the RTL at the same sizes (compiled with Verilator and `RTL` defined, 43 checks in 2,890 cycles). An Icarus run on the netlist simulates under one cycle per second on a loaded machine, so a run takes close to an hour. The run on the netlist had not finished when these notes were written, and no gate-level result is claimed here.
+| Step | Testbench | Simulator and cells |
+|---|---|---|
+| Reset from X | `dv/gate/abt_gate_reset_tb.sv` | Icarus, ASAP7 RVT cell models with `empty.v` |
+| Traffic both ways | `dv/gate/abt_gate_tb.sv` | Verilator, cells read from the Liberty files |
+| Both on the RTL | the same two, with `RTL` defined | Verilator |
+
+The macros take our own fakeram models from `rtl/ram_models/` in every step.
+
+### Reset from X
+
+The cell models start every flop at X. The testbench holds `rst_n` low for 8 cycles and then runs 48 more. From the third reset cycle on, at every falling clock edge, each of `s_eth_tready`, `s_radio_tready`, `m_radio_tvalid`, `m_radio_tlast`, `m_eth_tvalid`, `m_eth_tlast`, `m_eth_tuser`, `pready`, `pslverr` and `irq` must be 0 or 1, and `time_o` and any egress beat with tvalid high must be known. Both ingress ports offer a beat and an APB read of STATUS waits from the first cycle on. Ingress tready, `pready` and `irq` must stay low for the whole run, because initialization takes about 2,100 cycles, and both egress tvalid must be low while `rst_n` is.
+
+### Traffic both ways
+
+Verilator cannot read the UDP tables of the ASAP7 cell models. Yosys therefore reads the cells from the slow-corner Liberty files (`read_liberty -ignore_miss_func`), flattens the netlist and writes it out as plain logic, and Verilator compiles that. Every flop starts at a random value (`+verilator+rand+reset+2`, seed 1). Verilator is two-state, so this step does not look for X.
+
+The testbench sets up one stream in each stream table over APB, checks that a table index of 16 is refused, and sends one discarded frame into each ingress port. Five Ethernet frames of 60 to 513 bytes follow, three of them in the stream, and each must leave on `m_radio` with its trailer. The testbench computes the trailer and its CRC-16/CCITT-FALSE itself, with the sequence number counted per stream and 0xFFF for frames of no stream. At the same time four radio frames of an unheld stream, with valid trailers and sequence numbers 0 to 3, must leave on `m_eth` without their trailer. Both egress ports see random backpressure. At the end every drop counter must read 0, except the two start-up discard counters, which must read 1.
+
+### Pass and fail
+
+Each step prints its check and cycle counts, and the target ends with `make gates: PASS` or `make gates: FAIL`. A missing tool or netlist, a build error, a log without its PASS line and a time-out are failures. The limits are 90 minutes for synthesis, 30 for each Icarus step, 60 for each build and 30 for each simulation. `SYNTH_LIMIT`, `ICARUS_LIMIT`, `BUILD_LIMIT` and `RUN_LIMIT` (in seconds) override them, and `GATE_JOBS` sets the compile jobs (4 by default).
+
+### Results
+
+Measured with `make gates` on a machine shared with a layout run and several simulations. The synthesis ran once, and the table gives the second run of the other steps, which reused its netlist.
+
+| Step | Result | Checks | Cycles | Wall time |
+|---|---|---|---|---|
+| Synthesis of abt_top at the layout sizes | 294,720 cells, 28 macros | | | 18 min, 1.1 GB peak |
+| Reset from X, netlist in Icarus | pass | 824 | 56 | 107 s, of which 53 s compiling |
+| Traffic both ways, netlist in Verilator | pass | 43 | 2,890 | 13 min (flatten 2.8 min, build 10 min, run 10 s) |
+| Reset, RTL in Verilator | pass | 824 | 56 | 64 s |
+| Traffic both ways, RTL in Verilator | pass | 43 | 2,890 | 102 s |
+
+The netlist took exactly as many cycles as the RTL, and seeds 2 to 4 passed on the netlist as well. A whole `make gates` takes about 36 minutes when it synthesizes and about 18 when it reuses the netlist. The flattening and the Verilator front end each peak at about 3.7 GB, one after the other.
+
+### What is not run
+
+The traffic testbench does not run on the netlist in Icarus, which simulates well under one cycle a second at this size. So nothing checks X during traffic, and an X that Icarus would show can turn into either value in Verilator. The netlist is simulated at zero delay without SDF, and it is the synthesized one, because abt_top has not been laid out whole. The full-size design has no gate-level run, so the parts that the layout build leaves out (see above) are checked only in RTL.
