@@ -69,6 +69,7 @@ PNR_UNITS ?= abt_tbase abt_stamp abt_parse abt_csr abt_seq abt_hold abt_bufm abt
 pnr:
 	@status=0; for unit in $(PNR_UNITS); do bash syn/run_pnr.sh $$unit || status=1; done; exit $$status
 
+# NETLIST=<file> checks a netlist made elsewhere instead of synthesizing one
 gates:
 	bash dv/gate/run.sh
 

@@ -139,17 +139,17 @@ Each step prints its check and cycle counts, and the target ends with `make gate
 
 ### Results
 
-Measured with `make gates` on a machine shared with a layout run and several simulations. The synthesis ran once, and the table gives the second run of the other steps, which reused its netlist.
+Measured with one `make gates` from an empty `build/gate/`, on a machine shared with two layout runs and several simulations.
 
 | Step | Result | Checks | Cycles | Wall time |
 |---|---|---|---|---|
-| Synthesis of abt_top at the layout sizes | 294,720 cells, 28 macros | | | 18 min, 1.1 GB peak |
-| Reset from X, netlist in Icarus | pass | 824 | 56 | 107 s, of which 53 s compiling |
-| Traffic both ways, netlist in Verilator | pass | 43 | 2,890 | 13 min (flatten 2.8 min, build 10 min, run 10 s) |
-| Reset, RTL in Verilator | pass | 824 | 56 | 64 s |
-| Traffic both ways, RTL in Verilator | pass | 43 | 2,890 | 102 s |
+| Reset, RTL in Verilator | pass | 824 | 56 | 102 s |
+| Traffic both ways, RTL in Verilator | pass | 43 | 2,890 | 98 s |
+| Synthesis of abt_top at the layout sizes | 294,720 cells, 28 macros | | | 20 min, 1.1 GB peak |
+| Reset from X, netlist in Icarus | pass | 824 | 56 | 102 s, of which 49 s compiling |
+| Traffic both ways, netlist in Verilator | pass | 43 | 2,890 | 11 min (flatten 2.7 min, build 8.4 min, run 5 s) |
 
-The netlist took exactly as many cycles as the RTL, and seeds 2 to 4 passed on the netlist as well. A whole `make gates` takes about 36 minutes when it synthesizes and about 18 when it reuses the netlist. The flattening and the Verilator front end each peak at about 3.7 GB, one after the other.
+The whole target took 36 minutes. The run before it reused a netlist from the same sources and took 18. The netlist took exactly as many cycles as the RTL, and seeds 2 to 4 passed on it as well. The flattening and the Verilator front end each peak at about 3.7 GB, one after the other.
 
 ### What is not run
 
