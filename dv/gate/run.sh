@@ -57,13 +57,19 @@ verdict() {
 # Both testbenches on the RTL
 # A failure on the netlist that the RTL does not show is a gate-level
 # finding, so the RTL runs come first and are part of the target.
-for bench in abt_gate_reset_tb abt_gate_tb; do
-  dir=$work/rtl-${bench#abt_gate_}
+for kind in reset traffic; do
+  if [[ $kind == reset ]]; then
+    bench=abt_gate_reset_tb
+    title="gate reset test"
+  else
+    bench=abt_gate_tb
+    title="gate test"
+  fi
+  name="$kind on the RTL (Verilator)"
+  dir=$work/rtl-$kind
   rm -rf "$dir"
   mkdir -p "$dir"
   start=$SECONDS
-  name="$([[ $bench == abt_gate_tb ]] && echo traffic || echo reset) on the RTL (Verilator)"
-  title="$([[ $bench == abt_gate_tb ]] && echo "gate test" || echo "gate reset test")"
   if ! timeout "$build_limit" nice -n 10 verilator --binary --timing -j "$jobs" -Wno-fatal -Wno-lint -Wno-style \
        --x-assign unique --x-initial unique -DRTL --Mdir "$dir/obj" --top-module $bench -o $bench \
        -f rtl/abt_top_lint.f dv/gate/$bench.sv > "$dir/build.log" 2>&1; then
