@@ -151,6 +151,8 @@ Measured with one `make gates` from an empty `build/gate/`, on a machine shared 
 
 The whole target took 36 minutes. The run before it reused a netlist from the same sources and took 18. The netlist took exactly as many cycles as the RTL, and seeds 2 to 4 passed on it as well. The flattening and the Verilator front end each peak at about 3.7 GB, one after the other.
 
+Both netlist checks were also run on faulty copies, outside the target. With `rst_n` high for the first 8 cycles, the reset testbench found every control output and `time_o` at X on the netlist. With one OR gate before the flop of `m_radio_tdata[12]` changed to an AND in the flattened netlist, the traffic testbench failed on every `m_radio` frame (5 errors).
+
 ### What is not run
 
 The traffic testbench does not run on the netlist in Icarus, which simulates well under one cycle a second at this size. So nothing checks X during traffic, and an X that Icarus would show can turn into either value in Verilator. The netlist is simulated at zero delay without SDF, and it is the synthesized one, because abt_top has not been laid out whole. The full-size design has no gate-level run, so the parts that the layout build leaves out (see above) are checked only in RTL.
