@@ -149,7 +149,7 @@ Measured with one `make gates` from an empty `build/gate/`, on a machine shared 
 | Reset from X, netlist in Icarus | pass | 824 | 56 | 102 s, of which 49 s compiling |
 | Traffic both ways, netlist in Verilator | pass | 43 | 2,890 | 11 min (flatten 2.7 min, build 8.4 min, run 5 s) |
 
-The whole target took 36 minutes. The run before it reused a netlist from the same sources and took 18. The netlist took exactly as many cycles as the RTL, and seeds 2 to 4 passed on it as well. The flattening and the Verilator front end each peak at about 3.7 GB, one after the other.
+The whole target took 36 minutes. A second run, which reused the netlist, took 14. The netlist took exactly as many cycles as the RTL, and seeds 2 to 4 passed on it as well. The flattening and the Verilator front end each peak at about 3.7 GB, one after the other.
 
 Both netlist checks were also run on faulty copies, outside the target. With `rst_n` high for the first 8 cycles, the reset testbench found every control output and `time_o` at X on the netlist. With one OR gate before the flop of `m_radio_tdata[12]` changed to an AND in the flattened netlist, the traffic testbench failed on every `m_radio` frame (5 errors).
 
