@@ -71,7 +71,9 @@ Monitors on all four streams rebuild frames from the beats that were
 transferred and check the AXI4-Stream rules (stable beats until the
 handshake, no tvalid gap inside a frame, contiguous tkeep). A time monitor
 follows ``time_o`` every cycle and keeps schedule time as local time plus
-the sum of the backward steps it has seen.
+the sum of the backward steps it has seen. It also adds up every forward
+move of schedule time, loads included, in a 112-bit count that never
+wraps.
 
 Reference model
 ---------------
@@ -95,7 +97,9 @@ Radio to Ethernet
    The model applies the radio precedence through the sequence window and
    hold. The window model keeps the highest number, a 64-bit history and
    the run of out-of-window frames per stream, and counts gaps and
-   resynchronizations. Hold computes R = ingress + BRIDGE_DELAY and
+   resynchronizations. It takes slice numbers for SEQ_TIMEOUT from the
+   never-wrapping count of the time monitor, so the timeout is exact for a
+   silence of any length, as the specification requires. Hold computes R = ingress + BRIDGE_DELAY and
    S = R + offset(R) with the boundary records of backward steps. Frames
    of a class are sent in order, held frames are checked against S, and
    every Sync leaves with correctionField + (egress - ingress), where
@@ -209,10 +213,15 @@ Tests
        modem errors and rate changes.
      - share within 2 cycles, misses, largest delay
    * - hop_line_rate
-     - Use case 3: both directions at 10 Gb/s with 2 Gb/s scheduled and
-       60 to 9,212-byte frames. No class-7 frame refused, drops only of
-       best effort.
+     - Use case 3: both directions at 10 Gb/s with 2 Gb/s scheduled,
+       best-effort frames of 60 to 9,212 bytes and scheduled frames of 60
+       to 1,514 bytes. No class-7 frame refused, drops only of best
+       effort.
      - offered rate, refusals
+   * - hop_line_rate_jumbo
+     - As hop_line_rate with scheduled frames of 60 to 9,212 bytes too,
+       the whole size range of use case 3.
+     - offered rate, scheduled frames over 1,514 bytes, refusals
    * - hop_line_rate_small
      - Use case 3 with scheduled frames of 65 port bytes (two cells each,
        the buffer's worst case) and the radio at 5 Gb/s, so best effort
@@ -242,6 +251,28 @@ Tests
        and blocks the port while the shared pool holds two jumbos and 43
        filler cells. No scheduled frame may be refused.
      - class-7 cells (model), least free cells, refusals
+   * - hop_sched_bunch
+     - hop_sched_reserve with scheduled frames bunched at the sending end.
+       In every third 140 us period a 9,212-byte best-effort frame of class
+       1 enters A's ``s_eth``, and the scheduled frames due while it is on
+       the wire follow it back to back, so about 26 of them carry stamps
+       within 1.9 us. B's jumbo of the next period is stamped 300 ns ahead
+       of the first of them, so at B the bunch and the frames due after it
+       wait behind that jumbo while the shared pool is full. B's class 1
+       has a shared limit of 100 cells, so B refuses the sender's jumbos.
+       No scheduled frame may be refused.
+     - class-7 cells per period (model), frames in each bunch and behind
+       each aligned jumbo, refusals
+   * - seq_timeout_load
+     - With SEQ_TIMEOUT at 16 slices, a stream restarts at number 0 after
+       40 in order, 15 slices and 61.5 us after its last accepted frame
+       (a duplicate) and after 16 slices (a new base). Then the time base
+       is loaded so that schedule time moves forward by 2^48 ns plus 3
+       slices, one alias period of a 32-bit slice difference, and once by
+       five such periods, while held and unheld streams are silent. Their
+       restarts at 0 must be accepted as after a timeout. SEQ_RESYNC and
+       the duplicate counter are read around every restart.
+     - elapsed slices, also modulo 2^32
    * - gates_switch
      - A 20 us list from a base in the past, then a switch to a 12 us list
        on another grid while held frames (class 7) and best effort of
@@ -272,6 +303,40 @@ Tests
 
 The CI list is ``dv/top/tests.list``. ``dv/top/long/tests.list`` holds the
 longer runs of the line-rate tests and of hop_sched_reserve.
+
+Each acceptance figure of the requirements' use cases is measured at the
+top level by these tests:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 52 40
+
+   * - Use case
+     - Acceptance
+     - Tests
+   * - 1
+     - 99.9% of 100,000 scheduled frames on an idle port and open gate
+       start within 2 cycles of their release time, none later than one
+       maximum frame plus 2 cycles, and misses are printed
+     - ``make test-long-hop`` (100,000 frames or more),
+       hop_constant_delay, and the bound in every test with held frames
+       (corner_jumbo_block stresses it)
+   * - 2
+     - every bad frame in exactly one drop counter, good frames unaffected,
+       2,048 free cells after the drain, no hang
+     - bad_radio. Every traffic test compares all counters and both
+       free-cell counts after its drain, and the watchdog fails a hang.
+   * - 3
+     - no scheduled frame lost, drops only of best effort over quota
+     - hop_line_rate, hop_line_rate_small, hop_line_rate_jumbo,
+       hop_sched_reserve, hop_sched_bunch (known)
+   * - 4
+     - order kept, and no frame held beyond MAX_HOLD plus one slot, with
+       trim and 100 us steps while frames are held
+     - hop_time_changes, corner_backward_step, held_floor_record
+   * - 5
+     - every Sync correctionField equal to the model's residence time
+     - hop_gptp and gptp, both also decoded by tshark
 
 Use case 1 runs at full size with ``make test-long-hop``.
 ``dv/run_shards.py`` builds the hop testbench with ``-O3`` and runs
@@ -430,6 +495,12 @@ tests are hop_constant_delay (264 s) and hop_time_changes (216 s).
      - pass
      - 2.0 Gb/s scheduled and 8.0 Gb/s best effort offered each way, no
        class-7 frame refused, largest release delay 2,637 cycles
+   * - hop_line_rate_jumbo
+     - pass
+     - run with ``--only``: 2.0 Gb/s scheduled and 8.0 Gb/s best effort
+       offered each way, 41 scheduled frames over 1,514 bytes, 195 held
+       frames released and no class-7 frame refused, 19 best-effort
+       frames refused, largest release delay 2,590 cycles
    * - hop_time_changes, hop_gptp
      - pass
      - two backward and two forward steps seen, largest hold 335,318 ns
@@ -445,6 +516,18 @@ tests are hop_constant_delay (264 s) and hop_time_changes (216 s).
        best-effort frames refused, at least 151 free cells, six jumbo
        blocks with 131 scheduled frames queued behind them, largest
        release delay 2,632 cycles
+   * - hop_sched_bunch
+     - fail (known)
+     - 38 of 3,001 scheduled frames refused by B's buffer, 19 at each of
+       the two aligned blocks inside the traffic. Bunches of 26 and 26
+       frames at A, 52 and 51 frames queued behind B's aligned jumbos.
+       Class 7 needs up to 1,610 cells by the model, 40 more than its
+       reservation, and at least 145 cells were free
+   * - seq_timeout_load
+     - pass
+     - restart after 15 slices dropped as a duplicate, after 16 accepted,
+       restarts after loads of 4,294,967,300 and 21,474,836,484 slices
+       (4 modulo 2^32) accepted as new bases
    * - gates_switch, gates_step, hop_gates
      - pass
      - run with ``--only``: 389, 313 and 388 frames inside their windows,
@@ -496,6 +579,19 @@ against two altered copies of the hold model, one without the floor and
 one that retires a record at its boundary plus its own offset,
 held_floor_record fails on frames that the block dropped as late and the
 altered model expected on ``m_eth``.
+
+hop_sched_bunch and seq_timeout_load were run alone in the same way.
+hop_sched_bunch fails because the class-7 reservation of 1,570 cells does
+not cover frames that reach the sending end bunched behind a jumbo. The
+model's peak of 1,610 cells is exact only up to the first refusal, because
+refused held frames stay in its count until the end of the run. With
+``+class7_reserve=1610`` (R2E_QUOTA[7] written at B) the same run releases
+every scheduled frame at a model peak of 1,610 cells. The bunch moves
+7.39 us x 2.809 frames/us = 20.75 frames into the window that B must hold,
+so the reservation this case needs is 1,612 cells (805.6 frames in
+279.39 us). Run against a copy of the window model that takes the timeout
+difference modulo 2^32 slices, seq_timeout_load fails on the 16 frames
+after the two loads, which that model expects to be duplicates.
 
 Stimulus files
 --------------
