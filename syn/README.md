@@ -76,7 +76,7 @@ The previous figures, before egate's gate list moved into flops and seq gained i
 
 The wheel keeps its 2,048 slots because the slot table is one 2048x39 macro at either size, and fewer slots would also force smaller hold range reset values. 512 cells keep every cell-indexed RAM above 4,096 bits, so they stay macros instead of turning into flops.
 
-Even so, abt_top at these sizes synthesizes to 294,720 cells and 28 macros (measured by `make gates`, which synthesizes it). It had 223,939 cells and 34 macros before egate's gate list moved into flops. Most of the logic does not scale with the three sizes: the 256-bit row FIFOs and descriptor FIFOs of both bufm instances, egate's gate control list and the wide datapath registers. So `make pnr` lays the block out unit by unit, each unit at the layout sizes from the same config and SDC. `bash syn/run_pnr.sh abt_stamp` lays out one unit in `build/pnr-stamp/`, and `make pnr` runs every unit in `PNR_UNITS`. The script copies `rtl/` and `syn/` into the build folder first, because the flow reads the config again at every step. The core is filled to 12% only, because the 2048x39 macro is 167 um tall.
+Even so, abt_top at these sizes synthesizes to 279,131 cells and 28 macros (measured by `make gates`, which synthesizes it). It had 223,939 cells and 34 macros before egate's gate list moved into flops. Most of the logic does not scale with the three sizes: the 256-bit row FIFOs and descriptor FIFOs of both bufm instances, egate's gate control list and the wide datapath registers. So `make pnr` lays the block out unit by unit, each unit at the layout sizes from the same config and SDC. `bash syn/run_pnr.sh abt_stamp` lays out one unit in `build/pnr-stamp/`, and `make pnr` runs every unit in `PNR_UNITS`. The script copies `rtl/` and `syn/` into the build folder first, because the flow reads the config again at every step. The core is filled to 12% only, because the 2048x39 macro is 167 um tall.
 
 When the flow is done, the script reads its final report, the router's DRC report and log, and the figures that `pnr_report.tcl` takes from the final database with the extracted parasitics. It stops if any of these or any section in them is missing. A unit passes when every signal net is routed, the router leaves no DRC violation, and neither setup nor hold slack is negative at the WC or the BC corner.
 
@@ -139,17 +139,19 @@ Each step prints its check and cycle counts, and the target ends with `make gate
 
 ### Results
 
-Measured with one `make gates` from an empty `build/gate/`, on a machine shared with two layout runs and several simulations.
+Measured with one `make gates` that synthesized the netlist, on a machine shared with layout runs and several simulations.
 
 | Step | Result | Checks | Cycles | Wall time |
 |---|---|---|---|---|
-| Reset, RTL in Verilator | pass | 824 | 56 | 102 s |
-| Traffic both ways, RTL in Verilator | pass | 43 | 2,890 | 98 s |
-| Synthesis of abt_top at the layout sizes | 294,720 cells, 28 macros | | | 20 min, 1.1 GB peak |
-| Reset from X, netlist in Icarus | pass | 824 | 56 | 102 s, of which 49 s compiling |
-| Traffic both ways, netlist in Verilator | pass | 43 | 2,890 | 11 min (flatten 2.7 min, build 8.4 min, run 5 s) |
+| Reset, RTL in Verilator | pass | 824 | 56 | 31 s |
+| Traffic both ways, RTL in Verilator | pass | 43 | 2,892 | 21 s |
+| Synthesis of abt_top at the layout sizes | 279,131 cells, 28 macros | | | 17 min, 1.0 GB peak |
+| Reset from X, netlist in Icarus | pass | 824 | 56 | 101 s, of which 47 s compiling |
+| Traffic both ways, netlist in Verilator | pass | 43 | 2,892 | 8 min (flatten 2.3 min, build 5.5 min, run 5 s) |
 
-The whole target took 36 minutes. A second run, which reused the netlist, took 14. The netlist took exactly as many cycles as the RTL, and seeds 2 to 4 passed on it as well. The flattening and the Verilator front end each peak at about 3.7 GB, one after the other.
+The whole target took 27 minutes. The netlist took exactly as many cycles as the RTL, and seeds 2 to 4 passed on it as well. The flattening and the Verilator front end each peak at about 3.7 GB, one after the other.
+
+The design before the latest bufm and hold changes gave the same results with 294,720 cells and 2,890 cycles. There the whole target took 36 minutes, and a second run that reused the netlist took 14.
 
 Both netlist checks were also run on faulty copies, outside the target. With `rst_n` high for the first 8 cycles, the reset testbench found every control output and `time_o` at X on the netlist. With one OR gate before the flop of `m_radio_tdata[12]` changed to an AND in the flattened netlist, the traffic testbench failed on every `m_radio` frame (5 errors).
 
