@@ -153,7 +153,7 @@ The whole target took 27 minutes. The netlist took exactly as many cycles as the
 
 The design before the latest bufm and hold changes gave the same results with 294,720 cells and 2,890 cycles. There the whole target took 36 minutes, and a second run that reused the netlist took 14.
 
-Both netlist checks were also run on faulty copies, outside the target. With `rst_n` high for the first 8 cycles, the reset testbench found every control output and `time_o` at X on the netlist. With one OR gate before the flop of `m_radio_tdata[12]` changed to an AND in the flattened netlist, the traffic testbench failed on every `m_radio` frame (5 errors).
+Both netlist checks were also run on faulty copies of the earlier netlist, outside the target. With `rst_n` high for the first 8 cycles, the reset testbench found every control output and `time_o` at X on the netlist. With one OR gate before the flop of `m_radio_tdata[12]` changed to an AND in the flattened netlist, the traffic testbench failed on every `m_radio` frame (5 errors).
 
 ### What is not run
 
