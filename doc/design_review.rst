@@ -9,7 +9,8 @@ to 19 and 23 came from reading the RTL and from the top-level gate
 checks. The changed gate list and sequence timeout then had the same
 plan review, which gave rows 20 to 22 and 24. Row 25 came from the hold
 pipeline model and the hold unit tests, and row 26 from a top-level hop
-test.
+test. Row 27 records the changes to the buffer plan that cut bufm to half
+its size, which had the same plan review.
 
 .. list-table::
    :header-rows: 1
@@ -242,3 +243,17 @@ test.
      - The scheduled class reserves 1,612 cells toward Ethernet at reset.
        The shared pool keeps 289 cells, enough for two jumbos.
      - hop_sched_bunch, csr_reset (reset values)
+   * - 27
+     - The plan alternates data RAM writes and reads and reads the frame
+       table once. Rows now go to the RAM straight from the gather
+       registers, writes first, and the commit path reads the descriptor
+       back from the frame table, so a row read can wait behind writes and
+       the commit port passes one frame every three cycles.
+     - low
+     - Writes come at most two in a row, so a read waits at most two
+       cycles, and a read row FIFO of three keeps one beat a cycle out.
+       The checker asserts the two-cycle bound. A commit port of one frame
+       in three cycles is above the frame rate of either port, and the
+       case of two stalls close together is a known issue.
+     - bufm_rate (1.000 beat a cycle each way), hop_line_rate,
+       hop_line_rate_small, the bufm checker

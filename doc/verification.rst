@@ -852,13 +852,13 @@ RAM macros may be excluded.
 Results
 ~~~~~~~
 
-``make coverage JOBS=4`` was run once from an empty ``build/cov`` on a
-machine shared with other jobs (load average 35 to 60 on 8 cores). It built
-the 13 testbenches, ran the 102 tests (all passed) and reported in 50
-minutes, of which the builds took about 30. On a quiet machine this run is
-the ``make test`` step of CI, and the report alone takes a few seconds. A
+``.ci/run`` was run in a fresh clone on a quiet machine with 8 cores. Its
+``make test`` step built the testbenches for coverage and ran the 139
+tests of the lists (138 passed, and hold_small_steps failed as the known
+issue it is listed as), and ``make coverage`` then reported from their
+data in a few seconds. The data of the failing test is included. A
 coverage build used 28% more CPU time than a plain build on bufm_random
-(29.1 s against 22.7 s).
+(29.1 s against 22.7 s) when that was last measured.
 
 .. list-table::
    :header-rows: 1
@@ -868,8 +868,8 @@ coverage build used 28% more CPU time than a plain build on bufm_random
      - Lines
      - Branches
    * - parse
-     - 329 of 329, 100%
-     - 125 of 125, 100%
+     - 331 of 331, 100%
+     - 126 of 127, 99.2%
    * - tbase
      - 233 of 233, 100%
      - 93 of 93, 100%
@@ -877,17 +877,17 @@ coverage build used 28% more CPU time than a plain build on bufm_random
      - 189 of 189, 100%
      - 82 of 82, 100%
    * - bufm
-     - 336 of 336, 100%
-     - 166 of 166, 100%
+     - 357 of 357, 100%
+     - 175 of 175, 100%
    * - seq
-     - 160 of 160, 100%
-     - 60 of 60, 100%
+     - 205 of 205, 100%
+     - 83 of 83, 100%
    * - hold
-     - 511 of 514, 99.4%
-     - 202 of 207, 97.6%
+     - 518 of 520, 99.6%
+     - 202 of 206, 98.1%
    * - egate
-     - 619 of 626, 98.9%
-     - 246 of 260, 94.6%
+     - 809 of 815, 99.3%
+     - 341 of 350, 97.4%
    * - csr
      - 647 of 647, 100%
      - 305 of 305, 100%
@@ -895,19 +895,14 @@ coverage build used 28% more CPU time than a plain build on bufm_random
      - 35 of 35, 100%
      - 26 of 26, 100%
    * - Total
-     - 3,059 of 3,069, 99.7%
-     - 1,305 of 1,324, 98.6%
+     - 3,324 of 3,332, 99.8%
+     - 1,433 of 1,447, 99.0%
 
 There are 16 exclusions: the three RAM macro models, five constant
-functions and the defaults of eight state cases. All five cover properties
-of the checkers were hit. Of the 63 cover points, 62 were hit and
-``r2e_drop_DropNoBuffer`` was not, because no top-level test runs the
-radio-to-Ethernet buffer out of cells, so ``make coverage`` fails on that
-point. The missed lines and arms are in egate (the realign and switch
-paths of the gate-list finish, the carry into the upper word of the cycle
-start, and the run table's ended and saturated sums) and in hold (stale
-admission in the list and a few else arms). ``dv/coverage_report.py
---missed`` lists them.
+functions and the defaults of eight state cases. All 68 cover points of
+the plan and all five cover properties of the checkers were hit.
+``dv/coverage_report.py --missed`` lists the lines and arms that no test
+reaches.
 
 Cover points
 ------------

@@ -27,7 +27,7 @@ Synthesis timing uses the maximum delays. The minimum delays matter for hold aft
 
 ## Memories
 
-The flow stops on any inferred memory of more than 4,096 bits. `rtl/common/abt_ram_sp.sv` maps such arrays onto fakeram7_256x256, fakeram7_2048x39 and fakeram7_256x32 and keeps smaller arrays in flops. The slang front end treats the macros as black boxes, and their LEF and Liberty files are given to the flow. A large table that must stay in flops (such as the stream CAM in `abt_parse_cam`) has to be declared as a packed array. Yosys turns an unpacked array with an indexed write into a memory, and the flow would then refuse it.
+The flow stops on any inferred memory of more than 4,096 bits. `rtl/common/abt_ram_sp.sv` maps such arrays onto fakeram7_256x256, fakeram7_2048x39 and fakeram7_256x32 and keeps smaller arrays in flops. A wide array goes onto 2048x39 columns where that takes fewer macros (bufm's 4,096 x 256 data RAM takes 14 of them instead of 16 256x256 macros). A user that takes read data only in the cycle after the read sets `HoldReadData` to 0, which leaves out the wrapper's hold register. The slang front end treats the macros as black boxes, and their LEF and Liberty files are given to the flow. A large table that must stay in flops (such as the stream CAM in `abt_parse_cam`) has to be declared as a packed array. Yosys turns an unpacked array with an indexed write into a memory, and the flow would then refuse it.
 
 ## Reading the report
 
@@ -62,6 +62,17 @@ Worst path into each unit of the full design, from the same run:
 
 The previous figures, before egate's gate list moved into flops and seq gained its stale bits, were 372,732 cells, 62 macros and +744.3 ps.
 
+These figures predate the changes that cut bufm and egate down and changed hold's handling of forward steps, and `make synth` has not been run on the full design since. The units alone, each with `bash syn/run_synth.sh <unit>` after those changes, give the following.
+
+| Unit | Size | Cells | Macros | Worst slack | Before the changes |
+|---|---|---|---|---|---|
+| `abt_bufm` | full | 19,495 | 19 | +1,272.9 | 41,322 cells, 21 macros, +1,295.5 |
+| `abt_bufm` | layout (`LAYOUT_SIZES=1`) | 20,188 | 9 | +1,311.6 | 33,618 cells, 9 macros, +1,272.2 |
+| `abt_egate` | full | 53,805 | 6 | +758.1 | 128,050 cells, 4 macros, +622.8 |
+| `abt_hold` | full | 28,467 | 5 | +1,397.9 | |
+
+The total negative slack was 0 in every run.
+
 `bash syn/run_synth.sh <unit>` gives the same report for one unit alone.
 
 ## Layout
@@ -76,7 +87,7 @@ The previous figures, before egate's gate list moved into flops and seq gained i
 
 The wheel keeps its 2,048 slots because the slot table is one 2048x39 macro at either size, and fewer slots would also force smaller hold range reset values. 512 cells keep every cell-indexed RAM above 4,096 bits, so they stay macros instead of turning into flops.
 
-Even so, abt_top at these sizes synthesizes to 279,131 cells and 28 macros (measured by `make gates`, which synthesizes it). It had 223,939 cells and 34 macros before egate's gate list moved into flops. Most of the logic does not scale with the three sizes: the 256-bit row FIFOs and descriptor FIFOs of both bufm instances, egate's gate control list and the wide datapath registers. So `make pnr` lays the block out unit by unit, each unit at the layout sizes from the same config and SDC. `bash syn/run_pnr.sh abt_stamp` lays out one unit in `build/pnr-stamp/`, and `make pnr` runs every unit in `PNR_UNITS`. The script copies `rtl/` and `syn/` into the build folder first, because the flow reads the config again at every step. The core is filled to 12% only, because the 2048x39 macro is 167 um tall.
+Even so, abt_top at these sizes synthesizes to 202,632 cells, 30 of them macros (measured by `make gates`, which synthesizes it). It had 279,131 before egate was cut down and 223,939 before egate's gate list first moved into flops. Most of the logic does not scale with the three sizes: egate's per-class gate datapaths, the CAM's compare logic and the wide datapath registers. So `make pnr` lays the block out unit by unit, each unit at the layout sizes from the same config and SDC. `bash syn/run_pnr.sh abt_stamp` lays out one unit in `build/pnr-stamp/`, and `make pnr` runs every unit in `PNR_UNITS`. The script copies `rtl/` and `syn/` into the build folder first, because the flow reads the config again at every step. The core is filled to 12% only, because the 2048x39 macro is 167 um tall. `LAYOUT_SIZES=1` reaches a unit run through `VERILOG_TOP_PARAMS`, and slang sets the parameters that the unit has and ignores the others.
 
 When the flow is done, the script reads its final report, the router's DRC report and log, and the figures that `pnr_report.tcl` takes from the final database with the extracted parasitics. It stops if any of these or any section in them is missing. A unit passes when every signal net is routed, the router leaves no DRC violation, and neither setup nor hold slack is negative at the WC or the BC corner.
 
@@ -96,18 +107,24 @@ The reset reservation becomes half of the reservable cells because 1,404 cells d
 
 ### What the layout build leaves untested
 
-The layout build does not contain the 16 data macros per direction and their bank select, the 256-entry CAM (at 16 entries its second stage chooses among a single group), seq's state RAM as a macro (at 16 streams it is in flops, which makes seq larger than at full size), and stamp's 4,096 bits of sequence counters in flops. Because the layout runs unit by unit, nothing checks the wiring between units or the timing of paths that cross them. Each unit port gets the SDC's 556 ps input and output budget instead.
+The layout build does not contain the 14 2048x39 data macros per direction and their two-way bank select (it uses four 256x256 banks), the 256-entry CAM (at 16 entries its second stage chooses among a single group), seq's state RAM as a macro (at 16 streams it is in flops, which makes seq larger than at full size), and stamp's 4,096 bits of sequence counters in flops. Because the layout runs unit by unit, nothing checks the wiring between units or the timing of paths that cross them. Each unit port gets the SDC's 556 ps input and output budget instead.
 
 ### Results
 
-No unit has been signed off yet. Two units were started with `bash syn/run_pnr.sh <unit>` and `NUM_CORES=4` on a machine shared with many simulations, and neither reached the end of detailed routing in the time available. abt_stamp was stopped at the start of detailed routing to give the machine to abt_tbase, and abt_tbase was still in detailed routing (fourth iteration, after 143 violations were left by the third) when these figures were taken. The table gives figures after global routing. We took them with `pnr_report.tcl` on the global-route database (`5_1_grt.odb`), with parasitics estimated from the global routes instead of extracted ones, so they are no sign-off result. Slack is in picoseconds, and the total negative slack was 0 in every column.
+One unit has been signed off. `bash syn/run_pnr.sh abt_tbase` with `NUM_CORES=5` took 144 minutes on a machine shared with simulations and a second layout, most of it in three passes of detailed routing, and its script reports the layout as meeting sign-off at both corners. Slack is in picoseconds from the extracted parasitics of the final database, and the total negative slack was 0 in every column.
 
-| Unit | Cells after synthesis | Macros | Standard cells after global route | Standard cell area | Die area | Setup WC | Setup BC | Hold WC | Hold BC | Time to global route |
+| Unit | Standard cells | Macros | Standard cell area | Die area | Signal nets, unrouted | Router DRC violations | Setup WC | Setup BC | Hold WC | Hold BC |
 |---|---|---|---|---|---|---|---|---|---|---|
-| `abt_tbase` | 15,000 | 0 | 18,566 | 2,468 um² | 18,301 um² | +1,294.2 | +1,778.5 | +42.9 | +10.9 | 56 min |
-| `abt_stamp` | 16,388 | 1 (2048x39) | 19,510 | 2,598 um² | 48,126 um² | +1,289.4 | +1,485.0 | +52.3 | +27.7 | 1 h 34 min |
+| `abt_tbase` | 18,566 | 0 | 2,468 um² | 18,301 um² | 21,154, 0 | 0 | +1,334.3 | +1,817.8 | +41.9 | +14.0 |
 
-Routed nets and the router DRC count exist only at the end of detailed routing, so there are none for these units yet. The other units were synthesized at the layout sizes with `bash syn/run_synth.sh <unit> LAYOUT_SIZES=1` but not laid out: `abt_hold` has 28,322 cells and 5 macros, `abt_seq` 31,730 cells and no macro, and at full size `abt_bufm` has 41,322 cells and `abt_egate` 128,050 since its gate list moved into flops (58,478 before), which is past what one layout run can take here. `abt_parse` and `abt_csr` were not measured on their own.
+Two more units reached global routing and were stopped in detailed routing, so the table below gives their figures after global routing. We took them on the global-route database (`5_1_grt.odb`) with parasitics estimated from the global routes, so they are no sign-off result. abt_seq was stopped in the first pass of detailed routing with 1,406 violations open, because the router had reached 15 GB and the machine was needed for the test suite. abt_stamp was stopped at the start of detailed routing on an earlier run, and its RTL has not changed since.
+
+| Unit | Cells after synthesis | Macros | Standard cells after global route | Setup WC | Setup BC | Hold WC | Hold BC | Time to global route |
+|---|---|---|---|---|---|---|---|---|
+| `abt_seq` | 31,730 | 0 | 40,878 | +814.7 | +1,465.6 | +84.2 | +37.9 | 1 h 44 min |
+| `abt_stamp` | 16,388 | 1 (2048x39) | 19,510 | +1,289.4 | +1,485.0 | +52.3 | +27.7 | 1 h 34 min |
+
+The other five units were not laid out. At the layout sizes `abt_hold` had 28,322 cells and 5 macros before its last changes, and `abt_bufm` has 20,188 cells and 9 macros. At full size `abt_egate` has 53,805 cells and 6 macros, which is past what one layout run takes here. `abt_parse` and `abt_csr` were not measured on their own.
 
 ## Gate-level simulation
 
@@ -139,21 +156,19 @@ Each step prints its check and cycle counts, and the target ends with `make gate
 
 ### Results
 
-Measured with one `make gates` that synthesized the netlist, on a machine shared with layout runs and several simulations.
+Measured with one `make gates` that synthesized the netlist of the current design, on a machine shared with a CI run.
 
 | Step | Result | Checks | Cycles | Wall time |
 |---|---|---|---|---|
-| Reset, RTL in Verilator | pass | 824 | 56 | 31 s |
-| Traffic both ways, RTL in Verilator | pass | 43 | 2,892 | 21 s |
-| Synthesis of abt_top at the layout sizes | 279,131 cells, 28 macros | | | 17 min, 1.0 GB peak |
-| Reset from X, netlist in Icarus | pass | 824 | 56 | 101 s, of which 47 s compiling |
-| Traffic both ways, netlist in Verilator | pass | 43 | 2,892 | 8 min (flatten 2.3 min, build 5.5 min, run 5 s) |
+| Reset, RTL in Verilator | pass | 824 | 56 | 56 s |
+| Traffic both ways, RTL in Verilator | pass | 43 | 2,892 | 20 s |
+| Synthesis of abt_top at the layout sizes | 202,632 cells, 30 of them macros | | | 21 min, 0.8 GB peak |
+| Reset from X, netlist in Icarus | pass | 824 | 56 | 92 s, of which 52 s compiling |
+| Traffic both ways, netlist in Verilator | pass | 43 | 2,892 | 6.6 min (flatten 1.8 min, build 4.8 min) |
 
-The whole target took 27 minutes. The netlist took exactly as many cycles as the RTL, and seeds 2 to 4 passed on it as well. The flattening and the Verilator front end each peak at about 3.7 GB, one after the other.
+The whole target took 30 minutes, and the netlist took exactly as many cycles as the RTL. An earlier design (before egate was cut down) gave the same results with 279,131 cells, and seeds 2 to 4 passed on that netlist as well. The flattening and the Verilator front end each peak at about 3.7 GB, one after the other.
 
-The design before the latest bufm and hold changes gave the same results with 294,720 cells and 2,890 cycles. There the whole target took 36 minutes, and a second run that reused the netlist took 14.
-
-Both netlist checks were also run on faulty copies of the earlier netlist, outside the target. With `rst_n` high for the first 8 cycles, the reset testbench found every control output and `time_o` at X on the netlist. With one OR gate before the flop of `m_radio_tdata[12]` changed to an AND in the flattened netlist, the traffic testbench failed on every `m_radio` frame (5 errors).
+Both netlist checks were also run on faulty copies of that earlier netlist, outside the target. With `rst_n` high for the first 8 cycles, the reset testbench found every control output and `time_o` at X on the netlist. With one OR gate before the flop of `m_radio_tdata[12]` changed to an AND in the flattened netlist, the traffic testbench failed on every `m_radio` frame (5 errors).
 
 ### What is not run
 
