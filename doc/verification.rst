@@ -315,6 +315,57 @@ Tests
        (60 to 9,212 bytes) through the modem, a list at B and a switch to
        another list in mid-run.
      - the three gate cover points (each must be hit)
+   * - gates_request_sweep
+     - A held 1,500-byte class-7 frame A, and a held class-3 frame B of
+       4,936 to 9,212 bytes due 500 ns after it, so B can be requested
+       only once A has 12 beats left on ``m_eth`` (instant X). A change
+       request is placed at every clock from 12 clocks before to 12
+       after X, with the switch at the earliest instant it allows (about
+       4 us later), to a list that closes class 3 there for 2 us or keeps
+       it open. B must never run into the closed gate when the request
+       came before X. When it came at or after X, B may have been chosen
+       before it and must fit the old list.
+     - one SWEEP line per point (strobe from X, B's start from X and
+       from the switch), frames held back, frames possibly chosen before
+       the request
+   * - gates_entry_sweep
+     - gates_request_sweep with the list already pending when A starts,
+       and an entry write to the pending list placed around X instead of
+       the request. The write closes class 3 for the first 4 us of the
+       new cycle, or closes another class.
+     - as gates_request_sweep
+   * - gates_switch_window, gates_switch_window_edge
+     - A class-5 best-effort frame (60, 1,514, 3,526 and 9,212 bytes)
+       arrives while a change is pending, under a list that never opens
+       class 5. The new list opens class 5 at the switch instant W for
+       the frame's need plus 32 ns plus a margin, alone or with a shorter
+       second window. The frame must not be dropped and must start in
+       that first window. The margins are 5 to 64 ns in
+       gates_switch_window and 0 to 4 ns in gates_switch_window_edge,
+       each with W at three places between two clocks.
+     - one WINDOW line per frame (start after W)
+   * - gates_guard_edge
+     - Held class-4 frames of 60, 61, 62, 1,000, 1,514, 4,937 and 9,212
+       bytes, each due so that S plus its need lies 7, 3 or 1 ns before,
+       exactly at, or 1, 3 or 7 ns after the close of its 10 us window. At
+       or before the close the first beat must follow S within 2 cycles.
+       After it the frame must wait for the next window, 10 us later.
+     - one EDGE line per frame, frames held for the next window
+   * - gates_min_window
+     - Held class-6 frames of 60, 1,514 and 9,212 bytes in a window of
+       exactly their need plus 32 ns, which must start within 160 ns of
+       its opening, and in one of a nanosecond less, which must be
+       dropped (R2E_DROP_GATE_WINDOW). Then a list of 40 entries of
+       17 ns and one of 2 us, with class 1 open for 340 ns and 323 ns
+       either side of one closed 17 ns entry, and best-effort traffic of
+       classes 1 and 2 (class 1 frames over 201 bytes fit no window).
+     - the three gate cover points (each must be hit)
+   * - gates_gptp
+     - gptp traffic through a 10 us list that holds every class back at
+       times, then a switch to a 12 us list, with trim and slew. Every
+       Sync correctionField must equal the model, and tshark must decode
+       the same values.
+     - Syncs checked, closed-gate cover point (must be hit)
    * - hop_reset
      - Two resets of A in mid-traffic, each with a frame open on
        ``m_radio``, both directions running. The cut frame joined to the
@@ -521,7 +572,12 @@ frames that touch one. These are the only allowances it makes:
        entry write to the pending list, is not judged against the new
        list, and the 4,096 ns margin is shorter than the longest frame.
        Such a frame starts within 5 clocks and 288 ns of the write, and it
-       is skipped if it is on the wire at the switch.
+       is skipped if it is on the wire at the switch. The gates tests
+       added with gates_request_sweep skip none. They judge every frame
+       that cannot have been requested by the strobe (a held frame before
+       S less hold's 128 ns lead, another frame before its last beat
+       entered, or before an instant the test saw on ``m_eth``), and
+       check one that may have been chosen earlier against the old list.
    * - APB write of ENABLE
      - It acts in the clock after the strobe. Frames on the wire then, and
        frames that start within 288 ns after it, may have been committed

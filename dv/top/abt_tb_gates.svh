@@ -9,6 +9,7 @@ localparam longint SwitchMarginNs = 4096;
 localparam int ShortEntryNs = 17;
 localparam int RealignClocks = 85;
 localparam int RequestChoiceClocks = 5;
+localparam longint HoldLeadNs = 128;
 
 
 localparam string GateCoverClosed = "gate_held_closed";
@@ -214,11 +215,18 @@ class abt_gate_model;
   longint unsigned checked;
   longint unsigned exempt_step;
   longint unsigned exempt_unknown;
+  longint unsigned chosen_before_request;
   longint unsigned end_unchecked;
   longint unsigned switches;
   longint unsigned steps_seen;
   bit stalled;
   longint unsigned stall_cycle;
+
+  // When set, only a frame that may have been requested before the change request (or the
+  // entry write) leaves as committed, and it is checked against the list before the switch
+  bit judge_from_request;
+  // Instants before which a test knows a frame cannot have been requested, by uid
+  abt_tb_time_t request_floor[int unsigned];
 
   function new(string name, virtual abt_ctl_if ctl, virtual abt_apb_if apb, abt_time_monitor tmon, abt_stream_sink sink);
     this.name = name;
@@ -522,7 +530,15 @@ class abt_gate_model;
     // pending list is not judged against the new list, and the switch margin of 4,096 ns is
     // shorter than the longest frame, so such a frame may cross the switch
     foreach (era.segments[i]) begin
-      if (era.segments[i].is_switch && abt_time_diff(era.segments[i].from, t0) > 0 &&
+      if (judge_from_request && i > 0 && era.segments[i].is_switch && abt_time_diff(era.segments[i].from, t0) > 0 &&
+          abt_time_diff(era.segments[i].from, t1) < 0 &&
+          abt_time_diff(earliest_request(e), era.segments[i].requested_at) <= 0) begin
+        chosen_before_request++;
+        abt_cover::hit("gate_frame_chosen_before_request");
+        check_before_switch(e, era, i, t0, t1);
+        return;
+      end
+      if (!judge_from_request && era.segments[i].is_switch && abt_time_diff(era.segments[i].from, t0) > 0 &&
           abt_time_diff(era.segments[i].from, t1) < 0 &&
           abt_time_diff(t0, era.segments[i].requested_at + clocks(RequestChoiceClocks) +
                         (abt_tb_time_t'(LeadNs + GuardAllowanceNs) << 16)) < 0) begin
@@ -574,6 +590,35 @@ class abt_gate_model;
     end
   endfunction
 
+  // Hold hands a frame to egate no earlier than S less its lead time, and an ordinary
+  // frame cannot be requested before its last beat has entered the block
+  function abt_tb_time_t earliest_request(abt_expect e);
+    abt_tb_time_t floor;
+    if (e.hold) floor = e.release_sched - tmon.sched_offset - (abt_tb_time_t'(HoldLeadNs) << 16);
+    else floor = e.arrival_local;
+    if (request_floor.exists(e.uid) && abt_time_diff(request_floor[e.uid], floor) > 0) floor = request_floor[e.uid];
+    return floor;
+  endfunction
+
+  // A frame chosen before the request runs under the old list, as if the switch had not come
+  function void check_before_switch(abt_expect e, abt_gate_era era, int index, abt_tb_time_t t0, abt_tb_time_t t1);
+    abt_gate_list saved_list;
+    bit saved_unknown;
+    abt_tb_time_t closed;
+    bit unknown;
+    saved_list = era.segments[index].list;
+    saved_unknown = era.segments[index].unknown;
+    era.segments[index].list = era.segments[index-1].list;
+    era.segments[index].unknown = era.segments[index-1].unknown;
+    closed = closed_in(era, e.tclass, t0, t1, unknown);
+    era.segments[index].list = saved_list;
+    era.segments[index].unknown = saved_unknown;
+    if (closed != t1)
+      abt_log::error($sformatf("%s uid %0d class %0d, %0d bytes, chosen before the request", name, e.uid, e.tclass, e.len),
+                     $sformatf("on the wire %s to %s inside the old list's window", abt_time_str(t0), abt_time_str(t1)),
+                     $sformatf("gate closed at %s", abt_time_str(closed)));
+  endfunction
+
   // A frame is dropped when its class's longest window is too short in the list it is
   // judged against, which with a change pending may be either list
   function abt_fate_e window_fate(int c, int len, output bit certain);
@@ -615,6 +660,8 @@ class abt_gate_model;
     abt_log::figure($sformatf("%s.frames_checked", name), $sformatf("%0d", checked));
     abt_log::figure($sformatf("%s.frames_left_as_committed_at_a_step", name), $sformatf("%0d", exempt_step));
     abt_log::figure($sformatf("%s.frames_in_an_open_switch_window", name), $sformatf("%0d", exempt_unknown));
+    if (judge_from_request)
+      abt_log::figure($sformatf("%s.frames_chosen_before_a_request", name), $sformatf("%0d", chosen_before_request));
     abt_log::figure($sformatf("%s.frame_ends_after_mac_stalls", name), $sformatf("%0d", end_unchecked));
     abt_log::figure($sformatf("%s.switches", name), $sformatf("%0d", switches));
     abt_log::figure($sformatf("%s.steps", name), $sformatf("%0d", steps_seen));

@@ -325,6 +325,13 @@ class abt_tests;
       "gates_jumbo_switch": test_gates_jumbo_switch();
       "gates_step": test_gates_step();
       "hop_gates": test_hop_gates();
+      "gates_request_sweep": test_gates_request_sweep();
+      "gates_entry_sweep": test_gates_entry_sweep();
+      "gates_switch_window": test_gates_switch_window();
+      "gates_switch_window_edge": test_gates_switch_window_edge();
+      "gates_guard_edge": test_gates_guard_edge();
+      "gates_min_window": test_gates_min_window();
+      "gates_gptp": test_gates_gptp();
       "hop_reset": test_hop_reset();
       "reconfig_traffic": test_reconfig_traffic();
       "parse_config": test_parse_config();
@@ -379,4 +386,5 @@ class abt_tests;
   extern task restart(int streams[$], bit expired, string what);
   extern task silence_over_load(int streams[$], longint jump_ns, string what);
   `include "abt_tb_tests_gates.svh"
+  `include "abt_tb_tests_gates2.svh"
 endclass
