@@ -346,7 +346,7 @@ Tests
      - one WINDOW line per frame (start after W)
    * - gates_guard_edge
      - Held class-4 frames of 60, 61, 62, 1,000, 1,514, 4,937 and 9,212
-       bytes, each due so that S plus its need lies 7, 3 or 1 ns before,
+       bytes, each due so that S plus its need lies 7, 3, 2 or 1 ns before,
        exactly at, or 1, 3 or 7 ns after the close of its 10 us window. At
        or before the close the first beat must follow S within 2 cycles.
        After it the frame must wait for the next window, 10 us later.
