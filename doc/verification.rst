@@ -703,6 +703,37 @@ tests are hop_constant_delay (264 s) and hop_time_changes (216 s).
      - run with ``--only``: one jumbo dropped after a switch to a 4 us
        window, one held back by the pending switch and sent in the new
        list's window, four sent before or across a switch
+   * - gates_request_sweep
+     - fail (known)
+     - run with ``--only`` on plain and coverage builds: with the request
+       3, 2 or 1 clocks before X the waiting 8,000, 7,000 and 6,000-byte
+       frames start 97 ns after X and are on the wire up to 2,423, 1,619
+       and 817 ns after the switch into the closed gate. With the request
+       4 or more clocks before X they wait for the window 2 us after the
+       switch
+   * - gates_entry_sweep
+     - fail (known)
+     - run with ``--only``: the same with the entry write 3, 2 or 1
+       clocks before X (8,000, 7,000 and 6,000 bytes, up to 2,422, 1,619
+       and 816 ns into the closed gate). From 4 clocks before X the frame
+       waits for the window 4 us after the switch
+   * - gates_switch_window, gates_switch_window_edge
+     - pass
+     - run with ``--only``: all 48 and 60 frames start 86 to 88 ns after
+       the switch, in the first window, also with the window exactly the
+       need plus 32 ns
+   * - gates_guard_edge
+     - fail (known)
+     - run with ``--only``: frames with S plus need 7, 3 or 2 ns before
+       the close start 1 cycle after S, but those 1 ns before and exactly
+       at the close wait for the next window (all seven lengths). Frames
+       after the close wait as they must
+   * - gates_min_window, gates_gptp
+     - pass
+     - run with ``--only``: frames in a window of their need plus 32 ns
+       start 69 to 71 ns after it opens, 23 gate-window drops, 183 frames
+       checked inside their windows. 200 Syncs through gates equal to the
+       model and to tshark, 123 frames held back by a closed gate
 
 Use case 1 at full size was run with ``make test-long-hop`` (four shards at
 once, 79 minutes on the shared machine):
