@@ -204,6 +204,9 @@
     abt_log::check(envs[0].gates.checked + envs[0].gates.chosen_before_request >= point,
                    "sweep frames checked by the gate model", $sformatf("%0d", point),
                    $sformatf("%0d", envs[0].gates.checked + envs[0].gates.chosen_before_request));
+    abt_log::check(sweep_chosen_before >= 10 && point - sweep_chosen_before >= 10, "sweep points on each side of X",
+                   "at least 10 judged and 10 possibly chosen before",
+                   $sformatf("%0d and %0d", point - sweep_chosen_before, sweep_chosen_before));
     require_cover("gate_frame_chosen_before_request", name);
   endtask
 
