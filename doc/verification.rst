@@ -335,9 +335,9 @@ Tests
        new cycle, or closes another class.
      - as gates_request_sweep
    * - gates_switch_window, gates_switch_window_edge
-     - A class-5 best-effort frame (60, 1,514, 3,526 and 9,212 bytes)
-       arrives while a change is pending, under a list that never opens
-       class 5. The new list opens class 5 at the switch instant W for
+     - A class-5 frame (60, 1,514, 3,526 and 9,212 bytes, best effort or
+       held and due 2 us before the switch) arrives while a change is
+       pending, under a list that never opens class 5. The new list opens class 5 at the switch instant W for
        the frame's need plus 32 ns plus a margin, alone or with a shorter
        second window. The frame must not be dropped and must start in
        that first window. The margins are 5 to 64 ns in
@@ -719,9 +719,9 @@ tests are hop_constant_delay (264 s) and hop_time_changes (216 s).
        waits for the window 4 us after the switch
    * - gates_switch_window, gates_switch_window_edge
      - pass
-     - run with ``--only``: all 48 and 60 frames start 86 to 88 ns after
-       the switch, in the first window, also with the window exactly the
-       need plus 32 ns
+     - run with ``--only``: all 48 and 60 frames, best effort and held,
+       start 86 to 88 ns after the switch, in the first window, also with
+       the window exactly the need plus 32 ns
    * - gates_guard_edge
      - fail (known)
      - run with ``--only``: frames with S plus need 7, 3 or 2 ns before

@@ -219,9 +219,10 @@
   endtask
 
   // A class-5 head that arrives while a change is pending, under a home list that never
-  // opens class 5. The new list opens it at W for margin ns more than the frame needs with
-  // the drop slack, so it is kept and must leave in that first window.
-  task window_point(int len, int margin, bit second_window, int phase);
+  // opens class 5, best effort or held and due 2 us before W. The new list opens it at W for
+  // margin ns more than the frame needs with the drop slack, so it is kept and must leave in
+  // that first window.
+  task window_point(int len, int margin, bit second_window, int phase, bit held);
     abt_block_env env;
     abt_frame sent;
     abt_frame f;
@@ -244,7 +245,8 @@
     else qbv_stage('{8'h20, 8'hDF}, '{run, 32'd20_000 - run}, 20_000, w_ns);
     read_gate_drops(0, drops_before);
     qbv_change();
-    sent = radio_best_effort(5, len);
+    if (held) sent = held_frame_at(0, len, at_ns(w_ns - 2_000));
+    else sent = radio_best_effort(5, len);
     uid = sent.uid;
     send_radio(sent);
     wait_gate_frame(uid, 60_000, f);
@@ -254,8 +256,8 @@
                    "kept", $sformatf("R2E_DROP_GATE_WINDOW +%0d", drops_after - drops_before));
     if (f == null) return;
     start_after_w = abt_time_diff_ns(f.first_local, at_ns(w_ns));
-    $display("WINDOW %0d bytes, run %0d ns (need + 32 + %0d), %0d windows: start W+%0d ns", len, run, margin,
-             second_window ? 2 : 1, start_after_w);
+    $display("WINDOW %0d bytes, held %0d, run %0d ns (need + 32 + %0d), %0d windows: start W+%0d ns", len, held, run,
+             margin, second_window ? 2 : 1, start_after_w);
     abt_log::check(start_after_w >= 0 && start_after_w < longint'(run),
                    $sformatf("%0d bytes, window of need + %0d ns opening at a switch", len, 32 + margin),
                    $sformatf("start in that window, W to W+%0d ns", run), $sformatf("W+%0d ns", start_after_w));
@@ -265,13 +267,13 @@
     int lengths[$];
     int points;
     lengths = '{60, 1_514, 3_526, 9_212};
-    gate_setup(0, 0);
+    gate_setup(1, 5);
     points = 0;
     // W moves by a nanosecond from one phase to the next, so its place between two clocks varies
     foreach (lengths[i]) begin
       foreach (margins[m]) begin
         for (int phase = 0; phase < 3; phase++) begin
-          window_point(lengths[i], margins[m], points % 2, phase);
+          window_point(lengths[i], margins[m], points % 2, phase, (points / 2) % 2);
           points++;
         end
       end
