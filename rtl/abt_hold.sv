@@ -48,6 +48,7 @@ module abt_hold
   localparam int unsigned SlotShift = $clog2(SlotWidthNs);
   localparam int unsigned AbsW = SlotW + 3;
   localparam int unsigned KeyW = AbsW + SlotShift;
+  localparam int unsigned TurnNsW = SlotW + SlotShift;
   localparam int unsigned PtrW = $clog2(NumCells);
   localparam int unsigned InfoW = TimeW + 2 * CellW + LenW + ClassW + $bits(abt_flags_t) - CellW;
   localparam int unsigned SorterCountW = $clog2(NumSorterEntries + 1);
@@ -57,18 +58,22 @@ module abt_hold
   localparam logic [KeyW-1:0] LeadNs = KeyW'(SlotWidthNs / 2);
 
   // Time samples
-  abt_time_t            sched_q;
-  logic      [KeyW-1:0] due_key_q;
-  logic                 giant_step_q;
-  logic                 turn_step_q;
-  logic      [AbsW-1:0] time_slot;
+  abt_time_t               sched_q;
+  logic      [   KeyW-1:0] due_key_q;
+  logic                    giant_step_q;
+  logic                    turn_step_q;
+  logic                    forward_step_q;
+  logic      [TurnNsW-1:0] step_ns_q;
+  logic      [   AbsW-1:0] time_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sched_q      <= '0;
-      due_key_q    <= '0;
-      giant_step_q <= 1'b0;
-      turn_step_q  <= 1'b0;
+      sched_q        <= '0;
+      due_key_q      <= '0;
+      giant_step_q   <= 1'b0;
+      turn_step_q    <= 1'b0;
+      forward_step_q <= 1'b0;
+      step_ns_q      <= '0;
     end else begin
       sched_q <= tbase_sched_time;
       due_key_q <= tbase_sched_time.ns[KeyW-1:0] + LeadNs;
@@ -76,6 +81,8 @@ module abt_hold
       giant_step_q <= tbase_step.valid && !tbase_step.size[79] && (|tbase_step.size[79:16+SlotW+SlotShift+1]);
       // A forward step of a turn or more leaves every frame judged before it due
       turn_step_q <= tbase_step.valid && !tbase_step.size[79] && (|tbase_step.size[79:16+SlotW+SlotShift]);
+      forward_step_q <= tbase_step.valid && !tbase_step.size[79];
+      step_ns_q <= tbase_step.size[16+:TurnNsW];
     end
   end
 
@@ -172,6 +179,8 @@ module abt_hold
       .time_slot          (time_slot),
       .time_giant_step    (giant_step_q),
       .time_turn_step     (turn_step_q),
+      .time_forward_step  (forward_step_q),
+      .time_step_ns       (step_ns_q),
       .list_turn          (list_turn),
       .list_judge_block   (list_judge_block),
       .admit_valid        (admit_valid),

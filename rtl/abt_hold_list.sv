@@ -6,7 +6,7 @@
 // schedule time, walks skipped slots after a forward step, and sweeps the
 // whole wheel when it falls a full turn behind. Frames that arrive during a
 // sweep are queued in arrival order and admitted once the sweep is done.
-// Forward steps of a turn or more are taken up one at a time.
+// Forward steps that come while an earlier one is handled wait and merge.
 module abt_hold_list
   import abt_pkg::*;
 #(
@@ -17,17 +17,20 @@ module abt_hold_list
     localparam int unsigned AbsW = SlotW + 3,
     localparam int unsigned TurnW = AbsW - SlotW,
     localparam int unsigned SlotShift = KeyW - AbsW,
+    localparam int unsigned TurnNsW = SlotW + SlotShift,
     localparam int unsigned PtrW = $clog2(NumCells)
 ) (
     input  logic clk,
     input  logic rst_n,
     output logic init_done,
 
-    input logic [     3:0] cfg_slot_limit,
-    input logic [    31:0] cfg_late_tolerance,
-    input logic [AbsW-1:0] time_slot,
-    input logic            time_giant_step,
-    input logic            time_turn_step,
+    input logic [        3:0] cfg_slot_limit,
+    input logic [       31:0] cfg_late_tolerance,
+    input logic [   AbsW-1:0] time_slot,
+    input logic               time_giant_step,
+    input logic               time_turn_step,
+    input logic               time_forward_step,
+    input logic [TurnNsW-1:0] time_step_ns,
 
     // Turn steps taken up, and admission held off while one waits
     output logic list_turn,
@@ -82,14 +85,14 @@ module abt_hold_list
     logic [PtrW-1:0] next;
     logic [KeyW-1:0] next_key;
     logic            next_past;
-    logic            next_stale;
+    logic            next_direct;
   } next_entry_t;
 
   typedef struct packed {
     logic [PtrW-1:0] head;
     logic [KeyW-1:0] key;
     logic            past;
-    logic            stale;
+    logic            direct;
   } queued_t;
 
   typedef enum logic [2:0] {
@@ -119,7 +122,8 @@ module abt_hold_list
   logic        [          1:0] flush_delay_q;
   logic        [      SlotW:0] flush_left_q;
   logic        [     AbsW-1:0] restart_slot_q;
-  logic                        turn_pending_q;
+  logic                        wait_q;
+  logic        [    TurnNsW:0] wait_ns_q;
   logic                        turn_taken_q;
   logic                        turn_settle_q;
   queued_t                     queue_first_q;
@@ -183,11 +187,15 @@ module abt_hold_list
   logic                        flush_trigger;
   logic                        stale_waiting;
   logic                        turn_busy;
+  logic                        wait_turn;
+  logic        [    TurnNsW:0] wait_sum;
   logic                        take_now;
-  logic                        take_pending;
+  logic                        take_wait;
   logic                        take_up;
+  logic                        take_turn;
   logic                        take_giant;
-  logic                        turn_defer;
+  logic                        step_defer;
+  logic                        new_direct;
 
   // Distances on the absolute slot number, modulo eight turns
   assign lag = time_slot + AbsW'(1) - load_slot_q;
@@ -202,22 +210,31 @@ module abt_hold_list
   assign admit_distance = admit_slot - load_slot_q;
   assign admit_direct = admit_distance[AbsW-1];
 
-  // Turn steps are taken up one at a time. A step that comes while an
-  // earlier one is handled waits, merged with any later ones, with no frame
-  // judged and every held frame due. It is then taken up as a giant step,
-  // because the merged steps may add up to any number of turns.
+  // Forward steps are taken up one at a time. A step of any size that comes
+  // while an earlier one is handled waits, merged with any later ones, and no
+  // frame is judged meanwhile. Once the waiting steps add up to a turn, every
+  // frame in the unit is due, and they are taken up as a giant step because
+  // their sum may be any number of turns. Under a turn they are taken up as
+  // lag of the loader.
   assign stale_waiting = admit_stale_next || (admit_valid && admit_stale);
   assign turn_busy = flush_q || (queue_count_q != 0) || drain_q || stale_waiting;
-  assign take_now = init_done_q && time_turn_step && !turn_pending_q && !turn_busy;
-  assign take_pending = turn_pending_q && !turn_busy && sorter_empty;
-  assign take_up = take_now || take_pending;
-  assign take_giant = take_pending || time_giant_step;
-  assign turn_defer = init_done_q && time_turn_step && !take_up;
+  assign wait_turn = wait_ns_q[TurnNsW];
+  assign wait_sum = {1'b0, wait_ns_q[TurnNsW-1:0]} + {1'b0, time_step_ns};
+  assign take_now = init_done_q && time_turn_step && !wait_q && !turn_busy;
+  assign take_wait = wait_q && !turn_busy && (wait_turn ? sorter_empty : !time_forward_step);
+  assign take_up = take_now || take_wait;
+  assign take_turn = take_now || (take_wait && wait_turn);
+  assign take_giant = (take_wait && wait_turn) || time_giant_step;
+  assign step_defer = init_done_q && time_forward_step && !take_up && (wait_q || turn_busy);
   assign flush_trigger        = init_done_q && !flush_q && (queue_count_q == 0) &&
-                                ((take_up && take_giant) ||
-                                 (lag_turn && !turn_pending_q && !turn_defer));
+                                ((take_turn && take_giant) ||
+                                 (lag_turn && !wait_q && !step_defer));
 
-  assign new_frame = '{head: admit_head, key: admit_key, past: admit_past, stale: admit_stale};
+  // A stale frame of the queue goes straight into the sorter when its slot
+  // lies before the restart slot, or after a giant step, where slot distances
+  // mean nothing. Otherwise it is admitted into its slot like any other.
+  assign new_direct = admit_stale && (sweep_giant_q || new_restart_distance[AbsW-1]);
+  assign new_frame = '{head: admit_head, key: admit_key, past: admit_past, direct: new_direct};
   assign queue_ready = (queue_count_q != 0) && !queue_fetch_q;
 
   // Requests. During a sweep every frame joins the queue, and so does every
@@ -227,7 +244,7 @@ module abt_hold_list
   // already passed. While it waits, a frame that seems to lie behind it is a
   // whole number of turns ahead and waits too.
   assign queue_open = flush_q || (queue_count_q != 0);
-  assign loader_frozen = drain_q || (queue_count_q != 0) || turn_pending_q;
+  assign loader_frozen = drain_q || (queue_count_q != 0) || wait_q;
 
   // A frame judged before the step that started the sweep goes ahead of the
   // sweep when its slot is in range, so that the sweep walks it in order.
@@ -295,7 +312,7 @@ module abt_hold_list
       end
       OpIdle: begin
         slot_en = grant_load || (grant_admit && !grant_append && (!admit_stale || stale_ahead)) ||
-            (grant_replay && !queue_first_q.stale);
+            (grant_replay && !queue_first_q.direct);
         if (grant_load) begin
           slot_addr = load_slot_q[SlotW-1:0];
         end else if (grant_replay) begin
@@ -352,7 +369,7 @@ module abt_hold_list
     next_en    = 1'b0;
     next_we    = 1'b0;
     next_addr  = walk_cell;
-    next_wdata = '{next: op_head_q, next_key: op_key_q, next_past: 1'b0, next_stale: 1'b0};
+    next_wdata = '{next: op_head_q, next_key: op_key_q, next_past: 1'b0, next_direct: 1'b0};
     if ((op_q == OpAdmit) && admit_done && !op_drain_q && !admit_overflow && !admit_direct &&
         (entry_count != 0)) begin
       next_en   = 1'b1;
@@ -366,7 +383,7 @@ module abt_hold_list
           next: admit_head,
           next_key: admit_key,
           next_past: admit_past,
-          next_stale: admit_stale
+          next_direct: new_direct
       };
     end else if (grant_replay && (queue_count_q != 1)) begin
       next_en   = 1'b1;
@@ -421,7 +438,8 @@ module abt_hold_list
       flush_delay_q   <= '0;
       flush_left_q    <= '0;
       restart_slot_q  <= '0;
-      turn_pending_q  <= 1'b0;
+      wait_q          <= 1'b0;
+      wait_ns_q       <= '0;
       turn_taken_q    <= 1'b0;
       turn_settle_q   <= 1'b0;
       queue_first_q   <= '0;
@@ -437,13 +455,21 @@ module abt_hold_list
       walk_offset_q   <= '0;
       walk_slot_q     <= '0;
     end else begin
-      // Turn steps
-      turn_taken_q  <= take_up;
+      // Waiting steps. Frames in admission are marked stale when a turn step
+      // is taken up and when a sweep starts, so that they go ahead of it.
+      turn_taken_q  <= take_turn || flush_trigger;
       turn_settle_q <= turn_taken_q;
       if (take_up) begin
-        turn_pending_q <= 1'b0;
-      end else if (turn_defer) begin
-        turn_pending_q <= 1'b1;
+        wait_q    <= 1'b0;
+        wait_ns_q <= '0;
+      end else if (step_defer) begin
+        wait_q <= 1'b1;
+        if (time_turn_step || wait_sum[TurnNsW]) begin
+          wait_ns_q[TurnNsW] <= 1'b1;
+        end
+        if (!wait_turn) begin
+          wait_ns_q[TurnNsW-1:0] <= wait_sum[TurnNsW-1:0];
+        end
       end
 
       // Flush and drain state. The restart slot is the earliest slot that a
@@ -457,7 +483,7 @@ module abt_hold_list
         flush_delay_q   <= 2'd3;
         flush_left_q    <= (SlotW + 1)'(NumSlots);
         restart_slot_q  <= time_slot - AbsW'(cfg_late_tolerance >> SlotShift) - AbsW'(2);
-        sweep_giant_q   <= take_up && take_giant;
+        sweep_giant_q   <= take_turn && take_giant;
       end
       if (drain_q && sorter_empty && (queue_count_q == 0) && !admit_stale_next &&
           !(admit_valid && admit_stale) && (op_q == OpIdle)) begin
@@ -482,7 +508,7 @@ module abt_hold_list
             head: next_rdata.next,
             key: next_rdata.next_key,
             past: next_rdata.next_past,
-            stale: next_rdata.next_stale
+            direct: next_rdata.next_direct
         };
       end
 
@@ -506,7 +532,7 @@ module abt_hold_list
           end else if (grant_replay) begin
             op_q        <= OpAdmit;
             op_replay_q <= 1'b1;
-            op_drain_q  <= queue_first_q.stale;
+            op_drain_q  <= queue_first_q.direct;
             op_key_q    <= queue_first_q.key;
             op_head_q   <= queue_first_q.head;
             op_past_q   <= queue_first_q.past;
@@ -581,14 +607,14 @@ module abt_hold_list
   // release without the due test.
   assign init_done = init_done_q;
   assign list_turn = turn_taken_q;
-  assign list_judge_block = turn_pending_q || turn_taken_q || turn_settle_q;
+  assign list_judge_block = wait_q || turn_taken_q || turn_settle_q;
   assign admit_ready = grant_append || (admit_done && !op_replay_q);
-  assign list_force_due = drain_q || (flush_q && sweep_giant_q) || turn_pending_q;
+  assign list_force_due = drain_q || (flush_q && sweep_giant_q) || (wait_q && wait_turn);
   assign list_walk_active = (op_q == OpWalk) && (walk_left_q != 0);
   // Stale frames of the queue go straight into the sorter, and the head
   // waits until they are all in, so they leave in S order among themselves
   assign list_hold_head   = !flush_q && sorter_has_room &&
-      (((op_q == OpAdmit) && op_drain_q) || ((queue_count_q != 0) && queue_first_q.stale));
+      (((op_q == OpAdmit) && op_drain_q) || ((queue_count_q != 0) && queue_first_q.direct));
   assign list_walk_slot = walk_slot_q;
   assign fetch_valid = (op_q == OpFetch);
   assign fetch_cell = op_head_q;

@@ -196,7 +196,7 @@ module abt_hold_formal
       cover (u_dut.u_list.flush_q && u_dut.u_list.sweep_giant_q);
       cover (u_dut.u_list.flush_q && !u_dut.u_list.sweep_giant_q);
       cover (u_dut.u_list.grant_append);
-      cover (u_dut.u_list.turn_pending_q);
+      cover (u_dut.u_list.wait_q && u_dut.u_list.wait_turn);
     end
   end
 
