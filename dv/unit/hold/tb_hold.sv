@@ -981,6 +981,207 @@ module tb_hold;
     test_random(100);
   endtask
 
+  // Heads of the frames held now
+  function automatic void snapshot_held(ref int held[$]);
+    held.delete();
+    foreach (frames[h]) if (frames[h].fate == FateHeld) held.push_back(h);
+  endfunction
+
+  // Every frame of the snapshot must leave within the bound
+  task automatic expect_gone(ref int held[$], input int bound, input string what);
+    int guard;
+    bit left;
+    guard = 0;
+    left  = 1'b1;
+    while (left && guard <= bound) begin
+      left = 1'b0;
+      foreach (held[i]) if (frames.exists(held[i])) left = 1'b1;
+      if (left) begin
+        @(posedge clk);
+        guard++;
+      end
+    end
+    if (left) begin
+      $display("ERROR: %s expected every held frame gone within %0d cycles seen some held", what,
+               bound);
+      errors++;
+    end else begin
+      $display("hold %s: %0d frames held across the steps, the last left %0d cycles after them",
+               what, held.size(), guard);
+    end
+  endtask
+
+  // The test reaches its case only if the unit is in the given phase when
+  // the steps start
+  function automatic bit in_phase(string phase);
+    case (phase)
+      "sweep": return dut.u_list.flush_q;
+      "queue": return !dut.u_list.flush_q && dut.u_list.queue_count_q != 0;
+      "drain": return dut.u_list.drain_q;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Several forward steps of under a turn while an earlier step is handled:
+  // during the sweep after a step of 1.5 turns, during its queue, or during
+  // the drain after a step of three turns. Every frame held before them is
+  // due afterwards and must leave once and in S order, and frames sent after
+  // them are released at S.
+  task automatic test_sub_steps(string phase, int count, longint unsigned step_ns, int gap);
+    longint unsigned turn;
+    longint unsigned reach;
+    int              guard;
+    int              held  [$];
+    turn           = 64'(NumSlots) * 256;
+    reach          = 200000;
+    cfg.slot_limit = 4'd8;
+    step_window    = 60000;
+    if (phase == "drain") begin
+      // Frames in the slots that the sweep reaches last stay in the sorter
+      cfg.max_hold = 500000;
+      reach        = 480000;
+      idle(20);
+    end
+
+    for (int i = 0; i < 80; i++) begin
+      send(longint'($urandom_range(reach, 2000)));
+      idle(3);
+    end
+
+    if (phase == "drain") begin
+      for (int i = 0; i < 10; i++) begin
+        send(longint'($urandom_range(498000, 487000)));
+        idle(3);
+      end
+      forward_step(turn * 3);
+      while (!dut.u_list.flush_q || dut.u_list.flush_left_q > 150) @(posedge clk);
+      ready_percent = 0;
+      guard = 0;
+      while (!dut.u_list.drain_q && guard < 200000) begin
+        @(posedge clk);
+        guard++;
+      end
+    end else begin
+      forward_step(turn * 3 / 2);
+      if (phase == "queue") begin
+        // Frames judged in the sweep fill its queue
+        while (!dut.u_list.flush_q) @(posedge clk);
+        idle(100);
+        while (dut.u_list.flush_left_q > 200) begin
+          send(longint'($urandom_range(200000, 30000)));
+          idle(10);
+        end
+        while (dut.u_list.flush_q) @(posedge clk);
+        idle(20);
+      end else begin
+        idle(300);
+      end
+    end
+
+    if (!in_phase(phase)) begin
+      $display("ERROR: sub-turn steps expected to start in the %s seen it over", phase);
+      errors++;
+    end
+    snapshot_held(held);
+    forward_train(step_ns, count, gap);
+    if (!dut.u_list.wait_q && !dut.u_list.flush_q) begin
+      $display("ERROR: sub-turn steps expected to wait or start a sweep seen neither");
+      errors++;
+    end
+    ready_percent = 100;
+
+    // Judged once the steps are taken up, and never near a threshold
+    fork
+      for (int i = 0; i < 20; i++) begin
+        send(longint'($urandom_range(200000, 40000)));
+        idle(14);
+      end
+      expect_gone(held, 30000, $sformatf("%0d steps of %0d ns in the %s", count, step_ns, phase));
+    join
+    idle(20000);
+    test_random(100);
+  endtask
+
+  // A lag sweep started by steps of under a turn while frame A waits in the
+  // pend register and frame B in stage H, behind a walk stalled on a full
+  // sorter. Frames with a larger S than A and B wait in slot lists, and A
+  // and B must still leave first.
+  task automatic test_sub_lag_order();
+    longint unsigned slot_ns;
+    longint unsigned first_slot;
+    longint unsigned turn;
+    int              head_a;
+    int              head_b;
+    int              held       [$];
+    turn           = 64'(NumSlots) * 256;
+    cfg.slot_limit = 4'd8;
+    step_window    = 60000;
+
+    for (int i = 0; i < 40; i++) begin
+      send(longint'($urandom_range(250000, 120000)));
+      idle(3);
+    end
+
+    ready_percent = 0;
+    while ((sched_time >> 16) % 256 > 40) @(posedge clk);
+    first_slot = 64'(sched_time >> 24) + 3;
+    for (int k = 0; k < 3; k++) begin
+      for (int i = 0; i < 8; i++) begin
+        slot_ns = (first_slot + 64'(k)) * 256 + 20 + 25 * i;
+        send_release(ns80(slot_ns));
+      end
+    end
+    while (64'(sched_time >> 24) < first_slot + 1) @(posedge clk);
+    idle(30);
+
+    send(100000);
+    head_a = last_head;
+    idle(14);
+    send(90000);
+    head_b = last_head;
+    idle(14);
+    forward_train(turn * 6 / 10, 2, 20);
+    expect_waiting(head_a, head_b, "lag sweep of two steps of 0.6 turns");
+    if (!dut.u_list.flush_q || dut.u_list.sweep_giant_q) begin
+      $display("ERROR: two steps of 0.6 turns expected a lag sweep seen none");
+      errors++;
+    end
+    snapshot_held(held);
+    idle(40);
+    ready_percent = 100;
+    expect_gone(held, 30000, "lag sweep of two steps of 0.6 turns");
+    idle(20000);
+    test_random(100);
+  endtask
+
+  // Traffic with every policy, then bursts of forward steps of under a turn
+  // and backward steps, the first during a sweep. Frames are judged only
+  // between the bursts, so the model and the unit judge them alike.
+  task automatic test_sub_mixed();
+    longint unsigned turn;
+    turn           = 64'(NumSlots) * 256;
+    cfg.slot_limit = 4'd8;
+    step_window    = 60000;
+    check_records  = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      test_random(150);
+      idle(40);
+      if (round % 2 == 0) forward_step(turn * 3 / 2);
+      for (int k = 0; k < 6; k++) begin
+        idle($urandom_range(300, 5));
+        if ($urandom_range(1) == 0) begin
+          forward_request = ns80(longint'($urandom_range(int'(turn / 2), int'(turn / 20))));
+          idle(2);
+        end else begin
+          backward_step(longint'($urandom_range(100000, 10000)));
+        end
+      end
+      while (dut.u_list.wait_q || dut.u_list.turn_taken_q || dut.u_list.turn_settle_q)
+      @(posedge clk);
+      idle(10);
+    end
+  endtask
+
   // Reset in mid-traffic, then a frame offered in the first cycle of
   // init_done. Frames held at the reset are lost with the unit's state.
   task automatic test_reset();
@@ -1201,6 +1402,19 @@ module tb_hold;
       end
       "turn_steps_order": test_turn_steps_order();
       "small_steps": test_small_steps();
+      "sub_steps": begin
+        string  phase;
+        int     count;
+        int     gap;
+        longint step_ns;
+        if (!$value$plusargs("phase=%s", phase)) phase = "sweep";
+        if (!$value$plusargs("steps=%d", count)) count = 3;
+        if (!$value$plusargs("gap=%d", gap)) gap = 20;
+        if (!$value$plusargs("step_ns=%d", step_ns)) step_ns = 170000;
+        test_sub_steps(phase, count, step_ns, gap);
+      end
+      "sub_lag_order": test_sub_lag_order();
+      "sub_mixed": test_sub_mixed();
       default: begin
         $display("ERROR: test expected a known name seen %s", test);
         errors++;
