@@ -256,36 +256,56 @@ request, because the queue does not hold its tail, length and class.
 A forward step of a turn or more (a turn step) leaves every frame held
 before it due, because ``max_hold + late_tolerance`` is less than a turn.
 Every frame judged before such a step therefore has a smaller S than every
-frame judged after it. When the list engine takes a turn step up, the frames
-waiting in stage H and in the pend register are marked stale. The mark is a
-sticky bit of the frame, so no number of further steps can clear it. The
-sweep does not start until the stale frames have left admission. A stale
-frame whose slot is in range of the loader goes ahead of the sweep and is
-swept with its slot. A stale frame that is not in range joins the queue and
-later goes straight into the sorter. While stale frames of the queue go into
-the sorter, the sorter head waits, so that they leave in S order among
-themselves. Outside a sweep a stale frame in range of the loader is
-admitted like any other frame, so the walk puts it in order, and one out of
-range goes straight into the sorter.
+frame judged after it. When the list engine takes a turn step up, and
+whenever a sweep starts, the frames waiting in stage H and in the pend
+register are marked stale. The mark is a sticky bit of the frame, so no
+number of further steps can clear it. The sweep does not start until the
+stale frames have left admission. A stale frame whose slot is in range of
+the loader goes ahead of the sweep and is swept with its slot. A stale frame
+that is not in range joins the queue. Its slot then lies after every listed
+slot. If that slot is before the restart slot, or the sweep follows a step of
+two turns or more, the frame later goes straight into the sorter, and
+otherwise it is admitted into its slot like any other queued frame. While
+stale frames of the queue go into the sorter, the sorter head waits, so that
+they leave in S order among themselves. Outside a sweep a stale frame in
+range of the loader is admitted like any other frame, so the walk puts it in
+order, and one out of range goes straight into the sorter.
 
-The list engine takes turn steps up one at a time. A turn step is taken up
-in the cycle it arrives unless an earlier one is still being handled, that
-is while a sweep, its queue or a drain is under way or a stale frame is
-still in admission. Otherwise the step waits, and any further steps merge
-into it. While a step waits:
+The list engine takes forward steps up one at a time. A step is taken up in
+the cycle it arrives unless an earlier one is still being handled, that is
+while a sweep, its queue or a drain is under way or a stale frame is still
+in admission. A step of less than a turn that is taken up at once only
+makes the loader lag, and the loader walks the skipped slots or sweeps. A
+step of any size that comes while an earlier one is handled waits, and any
+further steps merge into it. The unit adds up the sizes of the waiting steps
+in nanoseconds, saturating at a turn. While a step waits:
 
 * No frame enters stage H, so none is judged against time after a step that
   the list engine has not taken up. Frames already in stage H and in the
   pend register go on as frames of the earlier step.
-* Every frame in the unit was judged before the waiting step and is due, so
-  the release skips the due test, and the loader stays where it is.
+* The loader stays where it is.
+* Once the sum reaches a turn, every frame in the unit was judged at least a
+  turn of schedule time ago and is due, so the release skips the due test.
 
-The step is taken up once the sweep, its queue and the drain are done, no
-stale frame is left in admission and the sorter is empty. It is always taken
-up as a step of two turns, with a sweep and a drain, because the steps merged
-into it can add up to any number of turns and the loader's position means
-nothing after that. Stage H stays closed for two more cycles, so that every
-frame judged against time before the step is marked stale.
+Waiting steps that add up to a turn or more are taken up once the sweep,
+its queue and the drain are done, no stale frame is left in admission and
+the sorter is empty. They are always taken up as a step of two turns, with a
+sweep and a drain, because they can add up to any number of turns and the
+loader's position means nothing after that. Stage H stays closed for two
+more cycles, so that every frame judged against time before the step is
+marked stale. Waiting steps that add up to less than a turn are taken up as
+soon as the earlier step is handled, as lag of the loader. The loader is
+then at most about two turns behind schedule time, well inside the four
+turns over which slot numbers compare, and it walks the skipped slots or
+starts a lag sweep.
+
+Without the wait, several steps of less than a turn during one sweep could
+carry schedule time four turns past the loader and the sorter keys, which
+then alias. The frames held before the steps would leave about a millisecond
+late. ``hold_small_steps`` sends a step of 1.5 turns and five steps of 0.9
+turns during its sweep. The second of them brings the waiting sum over a
+turn, and the last frame held before the steps leaves 483 cycles after the
+last step.
 
 After a step of two turns or more, sorter keys of the frames held before it
 may alias into the future, so the sweep and the following drain release
@@ -312,7 +332,9 @@ queue is admitted and the sorter is empty, 3,694 cycles in that test.
 While it is stalled, frames back up through seq into bufm, whose commit
 FIFO holds only a few, so frames from the radio are then dropped as no
 buffer although cells are free. The same holds for the other stalls of
-``seq_hold``, such as the walk after a step of about a turn. Steps of a
+``seq_hold``, such as the walk after a step of about a turn and a step of
+any size that waits during a sweep, which stalls admission for the rest of
+the sweep (5,855 cycles in ``hold_sub_sweep_over``). Steps of a
 turn or more in quick succession can therefore cost scheduled frames.
 
 Finally, a queued frame must lie within a turn of the restart slot. That
@@ -321,19 +343,12 @@ the sweep and its queue (about 100 slots, 26 µs). A frame beyond it waits in
 admission until the loader has caught up.
 
 A sweep can also start because the loader falls a turn behind through
-several forward steps of less than a turn each. No frame is stale then, so
-a frame judged before the last of those steps that waits in admission joins
-the queue, and a frame with a larger S that was already in a slot list can
-leave before it. This is a limit of the unit.
-
-Forward steps of less than a turn are not taken up at all, so nothing
-bounds how far several of them can carry schedule time while the loader is
-busy. Once held frames lie about four turns behind schedule time, their
-keys and the loader's position alias. ``hold_small_steps`` sends five steps
-of 0.9 turns during the sweep after a step of 1.5 turns. Run with a longer
-limit, the last frame held before the steps left 413,546 cycles (1.15 ms)
-after the last step, long after ``max_hold``. The test is listed as known to
-fail.
+several forward steps of less than a turn each, for example two steps of
+0.6 turns while a walk waits for room in the sorter. A frame judged before
+the second step may then wait in admission with an S below the restart
+slot, while frames with a larger S wait in slot lists. The sweep marks it
+stale, so it goes ahead of the sweep into its slot and leaves before them
+(``hold_sub_lag_order``).
 
 Sorter
 ^^^^^^
@@ -403,9 +418,10 @@ Latency
    * - Queue after a sweep
      - 2 cycles a frame (3 more for an overflow drop), alternating with new
        frames, then the walk from the restart slot
-   * - Turn step that arrives while an earlier one is handled
-     - waits for the rest of that sweep, its queue and drain and an empty
-       sorter, then sweeps like a step of two turns
+   * - Forward step that arrives while an earlier one is handled
+     - waits for the rest of that sweep, its queue and drain. Waiting steps
+       of a turn or more in all also wait for an empty sorter, then sweep
+       like a step of two turns
    * - Init after reset
      - ``NumSlots``
 
@@ -445,11 +461,15 @@ Meeting points
      - Sweep and drain. A frame judged before the step goes ahead of the
        sweep if its slot is in range, and otherwise through the queue into
        the sorter. Frames judged after the step join the queue.
-   * - Forward step of a turn or more during a sweep, its queue or a drain,
-       or while a stale frame is in admission
-     - The step waits until they are done and the sorter is empty, with the
-       due test off and stage H closed, and is then taken up as a step of
-       two turns.
+   * - Forward step of any size during a sweep, its queue or a drain, or
+       while a stale frame is in admission
+     - The step waits with stage H closed until they are done. If the
+       waiting steps add up to a turn or more, the due test is off, the
+       step also waits for an empty sorter and is taken up as a step of two
+       turns. Otherwise it is taken up as lag of the loader.
+   * - Sweep, of any kind, with frames in admission
+     - The frames are marked stale and go ahead of the sweep or join its
+       queue before it starts.
    * - Further forward steps while one waits
      - Merged into the waiting step.
    * - Forward step of a turn or more while frames judged before an earlier
@@ -575,9 +595,10 @@ What the model leaves out:
   dropped by a policy leaves at once instead of passing the pend register.
 * A second forward step of less than a turn, and a second turn step that
   comes once the first has been handled, which the unit takes up like a
-  first one. A lag sweep built from several smaller steps is therefore not
-  covered, and its limit (stated under wheel and loader) was found by a run
-  that allowed any second step. A stale frame always lies within a turn of
+  first one. Steps of less than a turn that wait and a lag sweep built from
+  several smaller steps are therefore not covered. A run that allowed any
+  second step found the order fault of such a sweep that ``hold_sub_lag_order``
+  now covers in the unit. A stale frame always lies within a turn of
   the loader at these sizes, so the queue's path for stale frames (straight
   into the sorter after the sweep) is not reached. ``hold_turn_steps_order``
   reaches it in the unit.
@@ -697,10 +718,10 @@ them again as concurrent SVA, which every unit and top-level test runs.
    * - ``cover``
      - ``make formal``
      - Cover, depth 28
-     - All four cover points reached: a sweep after a step of two
-       turns and one after a lag of a turn (step 10), a turn step that
-       waits (step 15), and a frame appended to the sweep queue (step 23).
-       53 s
+     - All five cover points reached: a sweep after a step of two
+       turns and one after a lag of a turn (step 10), waiting steps of a
+       turn or more and of less than a turn in all (step 15), and a frame
+       appended to the sweep queue (step 23). 55 s
    * - ``release``
      - ``make formal``
      - Witness, depth 29
@@ -727,7 +748,7 @@ that no frame can reach egate before step 28. Within the depth the
 properties are checked on whatever the first 28 cycles can reach at the
 free port, in the slot lists and in the sorter, but the two properties at
 the egate port are never exercised. The proofs reach the start of a sweep
-of either kind, a turn step that waits and frames appended to the sweep
+of either kind, steps that wait and frames appended to the sweep
 queue (``cover``). They do
 not reach a full turn, the end of a sweep or the admission of the sweep
 queue, which the witnesses place at steps 37, 38 and 39, about ten cycles
@@ -773,9 +794,12 @@ section. It checks every frame's fate, drop reason, free request and S,
 checks that no frame reaches egate before S less the lead time or after a
 frame held earlier with a smaller S, and measures the wait from due (or from
 admission, for a late frame) to egate. In ``hold_backward_step``,
-``hold_record_case`` and ``hold_floor_record`` it also compares the unit's
-floor and records (boundary, offset and retire time) with its model once 16
-cycles have passed since the model last changed them.
+``hold_record_case``, ``hold_floor_record`` and ``hold_sub_mixed`` it also
+compares the unit's floor and records (boundary, offset and retire time)
+with its model once 16 cycles have passed since the model last changed
+them. ``abt_hold_checker`` also asserts that no frame enters stage H while a
+step waits, and that outside a sweep and a wait the loader is at most a slot
+ahead of schedule time and at most three turns behind it.
 
 .. list-table::
    :header-rows: 1
@@ -835,7 +859,28 @@ cycles have passed since the model last changed them.
    * - ``hold_small_steps``
      - a step of 1.5 turns and five steps of 0.9 turns 140 cycles apart
        during its sweep. Every held frame must leave within 60,000 cycles
-       of the last step. Known to fail (see wheel and loader).
+       of the last step.
+   * - ``hold_sub_sweep_under``, ``_over``
+     - three steps of 0.33 and of 0.35 turns (0.99 and 1.05 turns in all),
+       20 cycles apart, during the sweep after a step of 1.5 turns. Every
+       frame held before them must leave within 30,000 cycles, and frames
+       sent after them are released at S.
+   * - ``hold_sub_queue_under``, ``_over``
+     - the same steps, 5 cycles apart, while the queue of that sweep is
+       admitted
+   * - ``hold_sub_drain_under``, ``_over``
+     - the same steps during the drain after a step of three turns, with
+       egate stalled from near the end of the sweep so that ten frames are
+       still in the sorter
+   * - ``hold_sub_lag_order``
+     - two steps of 0.6 turns while a walk waits for room in the sorter,
+       frame A in the pend register and frame B in stage H, and frames with
+       a larger S in slot lists. The lag sweep must release A and B first.
+   * - ``hold_sub_mixed``
+     - four rounds of traffic with every policy, each followed by six
+       forward steps of 0.05 to 0.5 turns and backward steps of 10 to
+       100 µs at random, in alternate rounds during the sweep after a step
+       of 1.5 turns. The records are compared with the model.
    * - ``hold_turn_steps_order``
      - two steps of 1.5 turns about 3,100 cycles apart, the second during the
        sweep of the first, with 200 frames judged between them and two more
@@ -874,6 +919,14 @@ Measured with the seeds of ``dv/unit/hold/tests.list``:
    * - Longest run of ``seq_hold_ready`` low across a second turn step that
        waits (``hold_turn_steps_order``)
      - 3,694 cycles
+   * - Last frame held before steps of under a turn that wait, after the
+       last of them (``hold_small_steps``, ``hold_sub_*``)
+     - 483 cycles (five steps of 0.9 turns in a sweep), 2,060 (in a sweep),
+       4,428 (in a queue of 553 frames), 11 (in a drain), 2,907 (lag sweep
+       of two steps of 0.6 turns). Bound checked: 30,000
+   * - Longest run of ``seq_hold_ready`` low while steps of under a turn
+       wait in a sweep (``hold_sub_sweep_*``)
+     - 5,855 cycles
 
 The model decides a frame's fate at its handshake, and the unit decides it
 a few cycles later, so the tests keep steps 40 cycles clear of frames in
@@ -883,7 +936,10 @@ handshake, after the late test, so the unit's decision matches the model's.
 Frames admitted within 8,000 cycles of a step are left out of the wait
 bound. In ``hold_sweep_traffic`` that window is 12,000 cycles, which covers
 the sweep, its queue and the walk from the restart slot, and in
-``hold_turn_steps_order`` it is 40,000 cycles, which covers two sweeps. The
+``hold_turn_steps_order`` it is 40,000 cycles, which covers two sweeps, and
+in ``hold_small_steps`` and the ``hold_sub_*`` tests it is 60,000 cycles. These
+tests send no frame while steps come, because stage H is closed while a step
+waits and a frame in admission would be judged later than the model assumes. The
 ``hold_turn_*`` tests wait 20,000 cycles after the last frame has left
 before they send more, because a step that waited gets a sweep of its own
 and frames held back by it would be judged later than the model assumes.

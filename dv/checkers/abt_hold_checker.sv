@@ -53,6 +53,10 @@ module abt_hold_checker
     input logic                             list_load_flush,
     input logic                             list_load_live,
     input logic                             list_queue_empty,
+    input logic                             list_wait,
+    input logic                             list_step,
+    input logic [     $clog2(NumSlots)+2:0] list_lag,
+    input logic                             admit_judge,
     input logic                             release_head_due,
     input logic                             records_valid0,
     input logic                             records_valid1,
@@ -65,6 +69,7 @@ module abt_hold_checker
 
   localparam logic [79:0] LeadTime = {64'(SlotWidthNs / 2), 16'd0};
   localparam int unsigned PtrW = $clog2(NumCells);
+  localparam int unsigned AbsW = $clog2(NumSlots) + 3;
 
   logic [NumCells-1:0] held_q;
   logic [         7:0] waiting_q;
@@ -239,6 +244,17 @@ module abt_hold_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     list_load_op && !list_load_flush |-> list_queue_empty);
 
+  // No frame is judged while a forward step waits
+  a_wait_no_judge :
+  assert property (@(posedge clk) disable iff (!rst_n) list_wait |-> !admit_judge);
+
+  // Outside a sweep and a wait the loader is at most a slot ahead of
+  // schedule time and never so far behind that slot numbers alias
+  a_loader_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    init_done && !list_flush && !list_wait && !list_step |->
+      (list_lag == '1) || (!list_lag[AbsW-1] && (list_lag <= AbsW'(3 * NumSlots))));
+
   // Offset records keep offset(R) monotonic in R
   a_records_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -308,6 +324,10 @@ bind abt_hold abt_hold_checker #(
     .list_load_live      (u_list.slot_rdata.valid &&
                         (u_list.slot_rdata.turn == u_list.load_slot_q[AbsW-1:SlotW])),
     .list_queue_empty(u_list.queue_count_q == '0),
+    .list_wait(u_list.wait_q),
+    .list_step(u_list.time_forward_step),
+    .list_lag(u_list.lag),
+    .admit_judge(u_admit.advance_back && u_admit.g_valid_q),
     .release_head_due(u_release.head_due),
     .records_valid0(u_admit.record_q[0].valid),
     .records_valid1(u_admit.record_q[1].valid),

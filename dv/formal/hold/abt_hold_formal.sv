@@ -197,6 +197,7 @@ module abt_hold_formal
       cover (u_dut.u_list.flush_q && !u_dut.u_list.sweep_giant_q);
       cover (u_dut.u_list.grant_append);
       cover (u_dut.u_list.wait_q && u_dut.u_list.wait_turn);
+      cover (u_dut.u_list.wait_q && !u_dut.u_list.wait_turn);
     end
   end
 
