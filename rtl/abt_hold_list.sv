@@ -124,6 +124,7 @@ module abt_hold_list
   logic        [     AbsW-1:0] restart_slot_q;
   logic                        wait_q;
   logic        [    TurnNsW:0] wait_ns_q;
+  logic        [    TurnNsW:0] closed_ns_q;
   logic                        turn_taken_q;
   logic                        turn_settle_q;
   queued_t                     queue_first_q;
@@ -188,7 +189,10 @@ module abt_hold_list
   logic                        stale_waiting;
   logic                        turn_busy;
   logic                        wait_turn;
+  logic                        wait_due;
+  logic                        wait_cross;
   logic        [    TurnNsW:0] wait_sum;
+  logic        [    TurnNsW:0] closed_sum;
   logic                        take_now;
   logic                        take_wait;
   logic                        take_up;
@@ -211,20 +215,24 @@ module abt_hold_list
   assign admit_direct = admit_distance[AbsW-1];
 
   // Forward steps are taken up one at a time. A step of any size that comes
-  // while an earlier one is handled waits, merged with any later ones, and no
-  // frame is judged meanwhile. Once the waiting steps add up to a turn, every
-  // frame in the unit is due, and they are taken up as a giant step because
-  // their sum may be any number of turns. Under a turn they are taken up as
-  // lag of the loader.
+  // while an earlier one is handled waits, merged with any later ones. Once
+  // the waiting steps add up to a turn, no frame is judged and the loader
+  // stops. Once they add up to another turn after that, every frame in the
+  // unit is due, and they are taken up as a giant step because their sum may
+  // be any number of turns. Otherwise they are taken up as lag of the loader,
+  // which then stays within four turns of schedule time.
   assign stale_waiting = admit_stale_next || (admit_valid && admit_stale);
   assign turn_busy = flush_q || (queue_count_q != 0) || drain_q || stale_waiting;
   assign wait_turn = wait_ns_q[TurnNsW];
+  assign wait_due = wait_turn && closed_ns_q[TurnNsW];
   assign wait_sum = {1'b0, wait_ns_q[TurnNsW-1:0]} + {1'b0, time_step_ns};
+  assign wait_cross = time_turn_step || wait_sum[TurnNsW];
+  assign closed_sum = {1'b0, wait_turn ? closed_ns_q[TurnNsW-1:0] : '0} + {1'b0, time_step_ns};
   assign take_now = init_done_q && time_turn_step && !wait_q && !turn_busy;
-  assign take_wait = wait_q && !turn_busy && (wait_turn ? sorter_empty : !time_forward_step);
+  assign take_wait = wait_q && !turn_busy && (wait_due ? sorter_empty : !time_forward_step);
   assign take_up = take_now || take_wait;
-  assign take_turn = take_now || (take_wait && wait_turn);
-  assign take_giant = (take_wait && wait_turn) || time_giant_step;
+  assign take_turn = take_now || (take_wait && wait_due);
+  assign take_giant = (take_wait && wait_due) || time_giant_step;
   assign step_defer = init_done_q && time_forward_step && !take_up && (wait_q || turn_busy);
   assign flush_trigger        = init_done_q && !flush_q && (queue_count_q == 0) &&
                                 ((take_turn && take_giant) ||
@@ -244,7 +252,7 @@ module abt_hold_list
   // already passed. While it waits, a frame that seems to lie behind it is a
   // whole number of turns ahead and waits too.
   assign queue_open = flush_q || (queue_count_q != 0);
-  assign loader_frozen = drain_q || (queue_count_q != 0) || wait_q;
+  assign loader_frozen = drain_q || (queue_count_q != 0) || (wait_q && wait_turn);
 
   // A frame judged before the step that started the sweep goes ahead of the
   // sweep when its slot is in range, so that the sweep walks it in order.
@@ -440,6 +448,7 @@ module abt_hold_list
       restart_slot_q  <= '0;
       wait_q          <= 1'b0;
       wait_ns_q       <= '0;
+      closed_ns_q     <= '0;
       turn_taken_q    <= 1'b0;
       turn_settle_q   <= 1'b0;
       queue_first_q   <= '0;
@@ -460,15 +469,27 @@ module abt_hold_list
       turn_taken_q  <= take_turn || flush_trigger;
       turn_settle_q <= turn_taken_q;
       if (take_up) begin
-        wait_q    <= 1'b0;
-        wait_ns_q <= '0;
+        wait_q      <= 1'b0;
+        wait_ns_q   <= '0;
+        closed_ns_q <= '0;
       end else if (step_defer) begin
         wait_q <= 1'b1;
-        if (time_turn_step || wait_sum[TurnNsW]) begin
+        if (wait_cross) begin
           wait_ns_q[TurnNsW] <= 1'b1;
         end
         if (!wait_turn) begin
           wait_ns_q[TurnNsW-1:0] <= wait_sum[TurnNsW-1:0];
+        end
+
+        // The step that brings the sum to a turn counts here too, because
+        // every frame in the unit was judged before it
+        if (wait_turn || wait_cross) begin
+          if (time_turn_step || closed_sum[TurnNsW]) begin
+            closed_ns_q[TurnNsW] <= 1'b1;
+          end
+          if (!closed_ns_q[TurnNsW]) begin
+            closed_ns_q[TurnNsW-1:0] <= closed_sum[TurnNsW-1:0];
+          end
         end
       end
 
@@ -607,9 +628,9 @@ module abt_hold_list
   // release without the due test.
   assign init_done = init_done_q;
   assign list_turn = turn_taken_q;
-  assign list_judge_block = wait_q || turn_taken_q || turn_settle_q;
+  assign list_judge_block = (wait_q && wait_turn) || turn_taken_q || turn_settle_q;
   assign admit_ready = grant_append || (admit_done && !op_replay_q);
-  assign list_force_due = drain_q || (flush_q && sweep_giant_q) || (wait_q && wait_turn);
+  assign list_force_due = drain_q || (flush_q && sweep_giant_q) || (wait_q && wait_due);
   assign list_walk_active = (op_q == OpWalk) && (walk_left_q != 0);
   // Stale frames of the queue go straight into the sorter, and the head
   // waits until they are all in, so they leave in S order among themselves

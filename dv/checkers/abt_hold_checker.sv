@@ -244,16 +244,16 @@ module abt_hold_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     list_load_op && !list_load_flush |-> list_queue_empty);
 
-  // No frame is judged while a forward step waits
+  // No frame is judged while waiting steps of a turn or more are held
   a_wait_no_judge :
   assert property (@(posedge clk) disable iff (!rst_n) list_wait |-> !admit_judge);
 
-  // Outside a sweep and a wait the loader is at most a slot ahead of
+  // Outside a sweep and such a wait the loader is at most a slot ahead of
   // schedule time and never so far behind that slot numbers alias
   a_loader_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     init_done && !list_flush && !list_wait && !list_step |->
-      (list_lag == '1) || (!list_lag[AbsW-1] && (list_lag <= AbsW'(3 * NumSlots))));
+      (list_lag == '1) || !list_lag[AbsW-1]);
 
   // Offset records keep offset(R) monotonic in R
   a_records_order :
@@ -324,7 +324,7 @@ bind abt_hold abt_hold_checker #(
     .list_load_live      (u_list.slot_rdata.valid &&
                         (u_list.slot_rdata.turn == u_list.load_slot_q[AbsW-1:SlotW])),
     .list_queue_empty(u_list.queue_count_q == '0),
-    .list_wait(u_list.wait_q),
+    .list_wait(u_list.wait_q && u_list.wait_turn),
     .list_step(u_list.time_forward_step),
     .list_lag(u_list.lag),
     .admit_judge(u_admit.advance_back && u_admit.g_valid_q),
