@@ -277,35 +277,43 @@ while a sweep, its queue or a drain is under way or a stale frame is still
 in admission. A step of less than a turn that is taken up at once only
 makes the loader lag, and the loader walks the skipped slots or sweeps. A
 step of any size that comes while an earlier one is handled waits, and any
-further steps merge into it. The unit adds up the sizes of the waiting steps
-in nanoseconds, saturating at a turn. While a step waits:
+further steps merge into it. The unit keeps two sums of the waiting steps
+in nanoseconds, each saturating at a turn. The first counts every waiting
+step. The second starts with the step that brings the first to a turn and
+counts the steps after it. Frames go on being judged, and the loader goes on
+as before, while the first sum is under a turn. Once it reaches a turn:
 
-* No frame enters stage H, so none is judged against time after a step that
+* No frame enters stage H, so none is judged against time after steps that
   the list engine has not taken up. Frames already in stage H and in the
   pend register go on as frames of the earlier step.
 * The loader stays where it is.
-* Once the sum reaches a turn, every frame in the unit was judged at least a
-  turn of schedule time ago and is due, so the release skips the due test.
+* Once the second sum also reaches a turn, every frame in the unit was
+  judged at least a turn of schedule time ago and is due, so the release
+  skips the due test.
 
-Waiting steps that add up to a turn or more are taken up once the sweep,
+Waiting steps whose second sum reaches a turn are taken up once the sweep,
 its queue and the drain are done, no stale frame is left in admission and
 the sorter is empty. They are always taken up as a step of two turns, with a
 sweep and a drain, because they can add up to any number of turns and the
 loader's position means nothing after that. Stage H stays closed for two
 more cycles, so that every frame judged against time before the step is
-marked stale. Waiting steps that add up to less than a turn are taken up as
-soon as the earlier step is handled, as lag of the loader. The loader is
-then at most about two turns behind schedule time, well inside the four
-turns over which slot numbers compare, and it walks the skipped slots or
-starts a lag sweep.
+marked stale. Any other waiting steps add up to less than two turns, and
+they are taken up as soon as the earlier step is handled, as lag of the
+loader. The loader is then less than four turns behind schedule time, the
+range over which slot numbers compare, and it walks the skipped slots or
+starts a lag sweep. A single step of a turn or more that comes while an
+earlier one is handled fills both sums at once, as does any step that
+waits after it.
 
-Without the wait, several steps of less than a turn during one sweep could
+Without the sums, several steps of less than a turn during one sweep could
 carry schedule time four turns past the loader and the sorter keys, which
-then alias. The frames held before the steps would leave about a millisecond
-late. ``hold_small_steps`` sends a step of 1.5 turns and five steps of 0.9
-turns during its sweep. The second of them brings the waiting sum over a
-turn, and the last frame held before the steps leaves 483 cycles after the
-last step.
+then alias, and the frames held before the steps would leave about a
+millisecond late. ``hold_small_steps`` sends a step of 1.5 turns and five
+steps of 0.9 turns during its sweep. The second of them brings the first sum
+to a turn and the fourth brings the second sum to a turn, so they are taken
+up as a giant step. The last frame held before the steps leaves 483 cycles
+after the last step. A single step of 50 µs during a sweep, as in the
+top-level test ``steps_mixed``, only waits, and admission goes on.
 
 After a step of two turns or more, sorter keys of the frames held before it
 may alias into the future, so the sweep and the following drain release
@@ -332,9 +340,11 @@ queue is admitted and the sorter is empty, 3,694 cycles in that test.
 While it is stalled, frames back up through seq into bufm, whose commit
 FIFO holds only a few, so frames from the radio are then dropped as no
 buffer although cells are free. The same holds for the other stalls of
-``seq_hold``, such as the walk after a step of about a turn and a step of
-any size that waits during a sweep, which stalls admission for the rest of
-the sweep (5,855 cycles in ``hold_sub_sweep_over``). Steps of a
+``seq_hold``, such as the walk after a step of about a turn, and the
+steps of less than a turn that wait during a sweep and add up to a turn or
+more. Steps under a turn in all stall admission only for a frame whose S
+lies more than a turn past the restart slot, which waits until the loader
+has caught up (5,826 cycles in ``hold_sub_sweep_under``). Steps of a
 turn or more in quick succession can therefore cost scheduled frames.
 
 Finally, a queued frame must lie within a turn of the restart slot. That
@@ -420,8 +430,8 @@ Latency
        frames, then the walk from the restart slot
    * - Forward step that arrives while an earlier one is handled
      - waits for the rest of that sweep, its queue and drain. Waiting steps
-       of a turn or more in all also wait for an empty sorter, then sweep
-       like a step of two turns
+       that reach a turn and then a further turn also wait for an empty
+       sorter, then sweep like a step of two turns
    * - Init after reset
      - ``NumSlots``
 
@@ -463,10 +473,11 @@ Meeting points
        the sorter. Frames judged after the step join the queue.
    * - Forward step of any size during a sweep, its queue or a drain, or
        while a stale frame is in admission
-     - The step waits with stage H closed until they are done. If the
-       waiting steps add up to a turn or more, the due test is off, the
-       step also waits for an empty sorter and is taken up as a step of two
-       turns. Otherwise it is taken up as lag of the loader.
+     - The step waits until they are done. Once the waiting steps add up to
+       a turn, stage H is closed, and once a further turn has come, the due
+       test is off and the steps also wait for an empty sorter and are taken
+       up as a step of two turns. Otherwise they are taken up as lag of the
+       loader.
    * - Sweep, of any kind, with frames in admission
      - The frames are marked stale and go ahead of the sweep or join its
        queue before it starts.
@@ -710,22 +721,22 @@ them again as concurrent SVA, which every unit and top-level test runs.
    * - ``order``
      - ``make formal``
      - BMC, forward steps only
-     - Pass, bounded, depth 28. 73 s of CPU time
+     - Pass, bounded, depth 28. 82 s of CPU time
    * - ``steps``
      - ``make formal``
      - BMC, steps both ways
-     - Pass, bounded, depth 28. 83 s
+     - Pass, bounded, depth 28. 109 s
    * - ``cover``
      - ``make formal``
      - Cover, depth 28
      - All five cover points reached: a sweep after a step of two
        turns and one after a lag of a turn (step 10), waiting steps of a
        turn or more and of less than a turn in all (step 15), and a frame
-       appended to the sweep queue (step 23). 55 s
+       appended to the sweep queue (step 23). 62 s
    * - ``release``
      - ``make formal``
      - Witness, depth 29
-     - The first frame reaches egate at step 28. 33 s
+     - The first frame reaches egate at step 28. 32 s
    * - ``turn``, ``sweep``, ``replay``
      - ``make formal-long``
      - Witnesses, depth 48 to 52
@@ -797,9 +808,10 @@ admission, for a late frame) to egate. In ``hold_backward_step``,
 ``hold_record_case``, ``hold_floor_record`` and ``hold_sub_mixed`` it also
 compares the unit's floor and records (boundary, offset and retire time)
 with its model once 16 cycles have passed since the model last changed
-them. ``abt_hold_checker`` also asserts that no frame enters stage H while a
-step waits, and that outside a sweep and a wait the loader is at most a slot
-ahead of schedule time and at most three turns behind it.
+them. ``abt_hold_checker`` also asserts that no frame enters stage H while
+waiting steps of a turn or more are held, and that outside a sweep and such
+a wait the loader is at most a slot ahead of schedule time and less than
+four turns behind it.
 
 .. list-table::
    :header-rows: 1
@@ -926,7 +938,7 @@ Measured with the seeds of ``dv/unit/hold/tests.list``:
        of two steps of 0.6 turns). Bound checked: 30,000
    * - Longest run of ``seq_hold_ready`` low while steps of under a turn
        wait in a sweep (``hold_sub_sweep_*``)
-     - 5,855 cycles
+     - 5,853 cycles
 
 The model decides a frame's fate at its handshake, and the unit decides it
 a few cycles later, so the tests keep steps 40 cycles clear of frames in
@@ -938,8 +950,9 @@ bound. In ``hold_sweep_traffic`` that window is 12,000 cycles, which covers
 the sweep, its queue and the walk from the restart slot, and in
 ``hold_turn_steps_order`` it is 40,000 cycles, which covers two sweeps, and
 in ``hold_small_steps`` and the ``hold_sub_*`` tests it is 60,000 cycles. These
-tests send no frame while steps come, because stage H is closed while a step
-waits and a frame in admission would be judged later than the model assumes. The
+tests send no frame while steps come, because stage H can be closed while
+steps wait and a frame in admission would be judged later than the model
+assumes. The
 ``hold_turn_*`` tests wait 20,000 cycles after the last frame has left
 before they send more, because a step that waited gets a sweep of its own
 and frames held back by it would be judged later than the model assumes.
