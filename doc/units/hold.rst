@@ -310,7 +310,7 @@ carry schedule time four turns past the loader and the sorter keys, which
 then alias, and the frames held before the steps would leave about a
 millisecond late. ``hold_small_steps`` sends a step of 1.5 turns and five
 steps of 0.9 turns during its sweep. The second of them brings the first sum
-to a turn and the fourth brings the second sum to a turn, so they are taken
+to a turn and the third brings the second sum to a turn, so they are taken
 up as a giant step. The last frame held before the steps leaves 483 cycles
 after the last step. A single step of 50 µs during a sweep, as in the
 top-level test ``steps_mixed``, only waits, and admission goes on.
@@ -876,7 +876,7 @@ four turns behind it.
      - three steps of 0.33 and of 0.35 turns (0.99 and 1.05 turns in all),
        20 cycles apart, during the sweep after a step of 1.5 turns. Every
        frame held before them must leave within 30,000 cycles, and frames
-       sent after them are released at S.
+       sent after them get the usual checks of fate, S and order.
    * - ``hold_sub_queue_under``, ``_over``
      - the same steps, 5 cycles apart, while the queue of that sweep is
        admitted
