@@ -315,6 +315,21 @@ up as a giant step. The last frame held before the steps leaves 483 cycles
 after the last step. A single step of 50 µs during a sweep, as in the
 top-level test ``steps_mixed``, only waits, and admission goes on.
 
+The sums count only steps that wait, which leaves one case open. A frame
+judged before a step of less than a turn that the loader walks, and then
+before a turn step taken up at once, can still be in admission when two
+more steps wait in the lag sweep that follows, the first bringing the first
+sum to a turn and the second sum staying under a turn. The waiting steps are
+then taken up as lag, the frame goes into the sorter about four turns behind
+schedule time, and its key reads as in the future, so it leaves about 2 ms
+late. The hold pipeline model found this with the four steps one a cycle.
+In the unit the frame leaves admission a few cycles after the turn step
+unless egate holds the sorter full, so the last two steps must come within a
+few cycles of it or during such a stall. It is a limit of the unit. Counting
+every forward step since the loader last caught up with schedule time, and
+taking a turn step up as a giant step once that count reaches two turns,
+would close it.
+
 After a step of two turns or more, sorter keys of the frames held before it
 may alias into the future, so the sweep and the following drain release
 every sorter entry without the due test. The loader waits for the drain,
