@@ -337,6 +337,9 @@ class abt_tests;
       "steps_close_pair": test_steps_close_pair();
       "steps_mixed": test_steps_mixed();
       "steps_edge": test_steps_edge();
+      "hop_seq_wrap": test_hop_seq_wrap();
+      "seq_wrap_window": test_seq_wrap_window();
+      "reset_held": test_reset_held();
       default: abt_log::error("plusarg +test", "a known test name", name == "" ? "none" : name);
     endcase
     finish();
@@ -378,5 +381,13 @@ class abt_tests;
   extern task send_runs(int streams[$], longint unsigned offset_ns, output bit [79:0] slice);
   extern task restart(int streams[$], bit expired, string what);
   extern task silence_over_load(int streams[$], longint jump_ns, string what);
+  extern task test_hop_seq_wrap();
+  extern function abt_frame wrap_frame(int stream, bit [15:0] number, longint hold_ns);
+  extern task test_seq_wrap_window();
+  extern task check_reset_state(abt_block_env env, int entries, string when);
+  extern task stop_inside_frame(abt_stream_monitor monitor, abt_stream_sink sink);
+  extern task test_reset_held();
   `include "abt_tb_tests_gates.svh"
 endclass
+
+`include "abt_tb_tests_wrap.svh"
