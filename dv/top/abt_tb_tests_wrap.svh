@@ -82,9 +82,9 @@ class abt_wrap_watch;
   endtask
 endclass
 
-// Frames of one stream from A through B past the wrap of A's 16-bit number, at line rate
-// on s_eth. The modem's delay spread of 1 us keeps every reordering inside B's window, and
-// it duplicates, cuts and flags frames only within margin numbers of the wrap.
+// Frames of one stream from A through B past the wrap of A's 16-bit number, 60 bytes each
+// and 74.6 ns apart on s_eth. The modem's delay spread of 1 us keeps every reordering inside
+// B's window, and it duplicates, cuts and flags frames only within margin numbers of the wrap.
 task abt_tests::test_hop_seq_wrap();
   abt_block_env sender;
   abt_block_env receiver;
@@ -105,6 +105,10 @@ task abt_tests::test_hop_seq_wrap();
   // takes on s_eth, so both radio ports take one beat a cycle
   modem.input_sink.rate_mbps = 0;
   receiver.radio_source.rate_mbps = 0;
+
+  // At the full 10 Gb/s the MAC sink at B takes these frames about a cycle slower than
+  // they arrive, and the backlog grows without end, so A's MAC runs at 9 Gb/s
+  sender.eth_source.rate_mbps = 9_000;
   hop_setup(1);
   foreach (envs[i]) envs[i].write(RegBridgeDelay, 40_000);
 
