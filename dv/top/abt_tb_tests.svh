@@ -340,6 +340,7 @@ class abt_tests;
       "hop_seq_wrap": test_hop_seq_wrap();
       "seq_wrap_window": test_seq_wrap_window();
       "reset_held": test_reset_held();
+      "corner_sorter_equal": test_corner_sorter_equal();
       default: abt_log::error("plusarg +test", "a known test name", name == "" ? "none" : name);
     endcase
     finish();
@@ -387,6 +388,7 @@ class abt_tests;
   extern task check_reset_state(abt_block_env env, int entries, string when);
   extern task stop_inside_frame(abt_stream_monitor monitor, abt_stream_sink sink);
   extern task test_reset_held();
+  extern task test_corner_sorter_equal();
   `include "abt_tb_tests_gates.svh"
 endclass
 

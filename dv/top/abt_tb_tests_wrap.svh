@@ -106,8 +106,8 @@ task abt_tests::test_hop_seq_wrap();
   modem.input_sink.rate_mbps = 0;
   receiver.radio_source.rate_mbps = 0;
 
-  // At the full 10 Gb/s the MAC sink at B takes these frames about a cycle slower than
-  // they arrive, and the backlog grows without end, so A's MAC runs at 9 Gb/s
+  // At the full 10 Gb/s, B's m_eth falls behind these frames by about a cycle a frame and
+  // the backlog grows without end, so A's MAC runs at 9 Gb/s
   sender.eth_source.rate_mbps = 9_000;
   hop_setup(1);
   foreach (envs[i]) envs[i].write(RegBridgeDelay, 40_000);
@@ -469,4 +469,75 @@ task abt_tests::test_reset_held();
   drain(200_000);
   env.r2e.report_release(0);
   final_checks("after the reset");
+endtask
+
+// Eight frames due in the same nanosecond in one slot and eight more in the next fill the
+// sorter with equal keys. Each slot's frames must leave in the order they arrived, and a
+// ninth frame for the first slot is dropped as overflow.
+task abt_tests::test_corner_sorter_equal();
+  abt_block_env env;
+  mailbox #(abt_frame) released;
+  int checked;
+  env = envs[0];
+  bring_up();
+  add_streams(2, 0, 1, 7);
+  prime_ports();
+  drain(20_000);
+  released = env.eth_out_monitor.subscribe();
+  checked = 0;
+  for (int round = 0; round < 4; round++) begin
+    abt_tb_time_t slot_start;
+    abt_frame batch[$];
+    int unsigned expected[$];
+    int order[$];
+    slot_start = ((now_local() + abt_ns(150_000)) >> 24) << 24;
+    for (int i = 0; i < 17; i++) begin
+      abt_tb_time_t release_time;
+      int stream;
+      stream = i % 2;
+      release_time = slot_start + abt_ns(i < 8 ? 37 : i < 16 ? 256 + 37 : 37);
+      radio_seq[stream] = radio_seq.exists(stream) ? radio_seq[stream] + 1 : 16'(rng.below(65536));
+      batch.push_back(traffic.radio_frame(traffic.make(traffic.stream_spec(stream, 60)),
+                                          release_time - (abt_tb_time_t'(env.cfg.bridge_delay) << 16), radio_seq[stream],
+                                          12'(stream)));
+    end
+
+    // the two slots interleaved in a random order, the extra frame last
+    for (int i = 0; i < 16; i++) order.push_back(i);
+    for (int i = 15; i > 0; i--) begin
+      int j;
+      int t;
+      j = rng.below(i + 1);
+      t = order[i];
+      order[i] = order[j];
+      order[j] = t;
+    end
+    order.push_back(16);
+    foreach (order[k]) if (order[k] < 8) expected.push_back(batch[order[k]].uid);
+    foreach (order[k]) if (order[k] >= 8 && order[k] < 16) expected.push_back(batch[order[k]].uid);
+    foreach (order[k]) send_radio(batch[order[k]]);
+    drain(200_000);
+
+    foreach (expected[k]) begin
+      abt_frame f;
+      int unsigned uid;
+      if (!released.try_get(f) || !abt_get_tag(f.data, f.len(), uid)) begin
+        abt_log::error($sformatf("round %0d release %0d", round, k), $sformatf("uid %0d", expected[k]), "no frame");
+        break;
+      end
+      abt_log::check(uid == expected[k], $sformatf("round %0d release %0d, equal keys in arrival order", round, k),
+                     $sformatf("uid %0d", expected[k]), $sformatf("uid %0d", uid));
+      checked++;
+    end
+    while (released.num() > 0) begin
+      abt_frame f;
+      void'(released.try_get(f));
+      abt_log::error($sformatf("round %0d releases", round), "16", "more");
+    end
+  end
+  abt_log::figure("equal_key_releases_checked", $sformatf("%0d", checked));
+  env.r2e.report_release(0);
+  abt_log::check(env.r2e.counts.exact[DropOverflow] == 4, "overflow drops by the model", "4",
+                 $sformatf("%0d", env.r2e.counts.exact[DropOverflow]));
+  final_checks();
 endtask
