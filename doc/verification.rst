@@ -166,6 +166,17 @@ Tests
      - Resets in the middle of frames on all four ports, recovery and
        start-up discard counts.
      - drops per reason
+   * - reset_held
+     - A reset while frames wait in hold, behind a stopped modem in the
+       Ethernet-to-radio buffer and behind a stopped MAC in the
+       radio-to-Ethernet buffer, with both egress ports inside a frame and
+       the configuration away from its reset values. Every register then
+       reads its reset value, every table entry that was written reads as
+       invalid and ``irq`` is low. The time is loaded back to where it
+       would have been, and no frame from before the reset may leave
+       either port. Radio frames of the old streams are then dropped as
+       unknown, and traffic resumes once the tables are written again.
+     - free cells, held frames and frames waiting before the reset
    * - e2r_path
      - Every ``m_radio`` frame and trailer under 30% backpressure, all
        Ethernet drop reasons, jumbo frames, frames from
@@ -200,6 +211,12 @@ Tests
        ninth in the first slot is dropped as overflow, and the rest leave
        in time order.
      - release figures
+   * - corner_sorter_equal
+     - Eight frames due in the same nanosecond in one slot and eight in
+       the next fill the sorter with equal keys. Each slot's frames must
+       leave in the order they arrived, and a ninth frame for the first
+       slot is dropped as overflow.
+     - releases checked for order
    * - held_basic
      - Held frames on three streams with 5 to 200 us of hold, at line rate
        on the radio port. Release within 2 cycles on an idle port, order
@@ -288,6 +305,26 @@ Tests
        restarts at 0 must be accepted as after a timeout. SEQ_RESYNC and
        the duplicate counter are read around every restart.
      - elapsed slices, also modulo 2^32
+   * - seq_wrap_window
+     - Four streams at the receiving block cross the wrap of the 16-bit
+       sequence number: pairs swapped across it, copies from before it
+       arriving after it, frames 63 and 64 behind the highest number, a
+       late frame taken once inside the window, a jump of exactly
+       SEQ_FORWARD_LIMIT from 65,009 to 497 and one of a frame more, and a
+       resync run from 65,532 to 3. The test plans 5 duplicates, 10
+       out-of-window frames, 985 gaps and one resync, and the model and
+       the block must both agree with that.
+     - SEQ_GAP
+   * - hop_seq_wrap
+     - 66,000 frames of one held stream from A to B, 60 bytes each and
+       74.6 ns apart, so that A's sequence number wraps. The modem has 20
+       to 21 us of delay, and duplicates, cuts and flags frames only
+       within 40 numbers of the wrap. A's numbers must run on through the
+       wrap, B must release exactly one copy of every frame that reached
+       it whole, in A's order, and B's duplicate, gap and drop counters
+       must equal the model. It is in the long list, because it
+       simulates about 5.3 ms of two blocks.
+     - wraps, modem faults, frames released
    * - gates_switch
      - A 20 us list from a base in the past, then a switch to a 12 us list
        on another grid while held frames (class 7) and best effort of
@@ -393,7 +430,8 @@ Tests
      - step latency, edge frames
 
 The CI list is ``dv/top/tests.list``. ``dv/top/long/tests.list`` holds the
-longer runs of the line-rate tests and of hop_sched_reserve.
+longer runs of the line-rate tests and of hop_sched_reserve, and
+hop_seq_wrap.
 
 Each acceptance figure of the requirements' use cases is measured at the
 top level by these tests:
