@@ -106,8 +106,9 @@ task abt_tests::test_hop_seq_wrap();
   modem.input_sink.rate_mbps = 0;
   receiver.radio_source.rate_mbps = 0;
 
-  // At the full 10 Gb/s, B's m_eth falls behind these frames by about a cycle a frame and
-  // the backlog grows without end, so A's MAC runs at 9 Gb/s
+  // The MAC sink model takes a 60-byte frame every 26 cycles, one more than the MAC source
+  // model gives them at 10 Gb/s, so at that rate the backlog at B's m_eth grows without
+  // end. A's MAC runs at 9 Gb/s.
   sender.eth_source.rate_mbps = 9_000;
   hop_setup(1);
   foreach (envs[i]) envs[i].write(RegBridgeDelay, 40_000);
