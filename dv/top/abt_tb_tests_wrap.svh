@@ -151,8 +151,10 @@ task abt_tests::test_hop_seq_wrap();
                    "duplicates and lost copies", $sformatf("%0d duplicated, %0d truncated, %0d flagged", modem.duplicated,
                                                          modem.truncated, modem.errored));
     receiver.read(abt_r2e_drop_reg(DropDuplicate), value);
+    abt_log::figure("B.duplicates_dropped", $sformatf("%0d", value));
     abt_log::check(value > 0, "B duplicates dropped across the wrap", "at least one", "0");
     receiver.read(RegSeqGap, value);
+    abt_log::figure("B.seq_gap", $sformatf("%0d (model %0d)", value, receiver.r2e.seq.gaps));
     abt_log::check(value > 0, "B SEQ_GAP across the wrap", "at least one", "0");
   end
   final_checks();
