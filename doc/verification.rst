@@ -794,6 +794,53 @@ so the reservation this case needs is 1,612 cells (805.6 frames in
 difference modulo 2^32 slices, seq_timeout_load fails on the 16 frames
 after the two loads, which that model expects to be duplicates.
 
+reset_held, corner_sorter_equal and seq_wrap_window were run alone with
+seed 1, on a plain and on a coverage build (``python3 dv/run_tests.py
+--list dv/top/tests.list --only NAME``, with ``--coverage`` for the
+second), and both builds took the same path. hop_seq_wrap was run from the
+long list (``python3 dv/run_tests.py --list dv/top/long/tests.list --only
+hop_seq_wrap``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Test
+     - Result
+     - Figures
+   * - reset_held
+     - pass
+     - Before the reset 727 cells were in use toward the radio and 844
+       toward Ethernet, 45 held frames were due 20 us or more later and
+       142 frames were waiting in all. Every register then read its reset
+       value, no frame left either port before 30 us after the latest
+       stale S, and the 8 radio frames of the old streams were dropped as
+       unknown
+   * - corner_sorter_equal
+     - pass
+     - 64 releases in arrival order over four rounds, 4 overflow drops,
+       largest release delay 299 cycles
+   * - seq_wrap_window
+     - pass
+     - 5 duplicates, 10 out-of-window frames, SEQ_GAP 985 and one resync,
+       equal to the plan and to the model, in 51,478 cycles
+   * - hop_seq_wrap
+     - pass
+     - 66,000 frames and one wrap of A's number. Within 40 numbers of the
+       wrap the modem duplicated 21 frames, cut 4 copies and flagged 6. B
+       dropped 17 duplicates, 6 modem errors and 4 runts, counted 6 gaps
+       (the model 6), and released 65,994 frames (one for every frame of
+       which a whole copy arrived) in A's order, all on an idle port
+       within 1 cycle of S. 1,821,718 cycles, 9 to 12 minutes on the
+       shared machine
+
+hop_seq_wrap spaces A's frames 74.6 ns apart (9 Gb/s) instead of 67.2 ns.
+The MAC source model starts each frame on the first clock edge after the
+previous one's wire time, a 60-byte frame every 25 cycles, and the MAC
+sink model raises ``tready`` one clock after that edge, a frame every 26
+cycles. At 10 Gb/s B's release delay therefore grew by a cycle a frame,
+past its bound of 2,662 cycles after about 2,660 frames.
+
 Stimulus files
 --------------
 
