@@ -834,6 +834,14 @@ hop_seq_wrap``).
        within 1 cycle of S. 1,821,718 cycles, 9 to 12 minutes on the
        shared machine
 
+reset_held and corner_sorter_equal also pass with seeds 2 and 3, and
+seq_wrap_window with seed 2. Run against a copy of the window model that
+takes ``ahead`` and ``behind`` without the modulo 2^16 (a number across the
+wrap counts as far away), seq_wrap_window fails with 32 errors: frames
+that the block sends and the model drops, the planned totals against the
+model's (3 duplicates, 35 out-of-window frames, no gap and 4 resyncs), and
+the block's counters against the model's.
+
 hop_seq_wrap spaces A's frames 74.6 ns apart (9 Gb/s) instead of 67.2 ns.
 The MAC source model starts each frame on the first clock edge after the
 previous one's wire time, a 60-byte frame every 25 cycles, and the MAC
