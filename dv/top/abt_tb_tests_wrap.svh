@@ -1,4 +1,4 @@
-// Sequence-number wrap at both ends, and a reset with frames held in both buffers
+// Sequence-number wrap at both ends, a reset with frames held, and a sorter of equal keys
 
 // One stream across the hop: A's numbers on m_radio, the good copies that reach B and the
 // order in which B releases them
