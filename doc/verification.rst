@@ -166,6 +166,17 @@ Tests
      - Resets in the middle of frames on all four ports, recovery and
        start-up discard counts.
      - drops per reason
+   * - reset_held
+     - A reset while frames wait in hold, behind a stopped modem in the
+       Ethernet-to-radio buffer and behind a stopped MAC in the
+       radio-to-Ethernet buffer, with both egress ports inside a frame and
+       the configuration away from its reset values. Every register then
+       reads its reset value, every table entry that was written reads as
+       invalid and ``irq`` is low. The time is loaded back to where it
+       would have been, and no frame from before the reset may leave
+       either port. Radio frames of the old streams are then dropped as
+       unknown, and traffic resumes once the tables are written again.
+     - free cells, held frames and frames waiting before the reset
    * - e2r_path
      - Every ``m_radio`` frame and trailer under 30% backpressure, all
        Ethernet drop reasons, jumbo frames, frames from
@@ -200,6 +211,12 @@ Tests
        ninth in the first slot is dropped as overflow, and the rest leave
        in time order.
      - release figures
+   * - corner_sorter_equal
+     - Eight frames due in the same nanosecond in one slot and eight in
+       the next fill the sorter with equal keys. Each slot's frames must
+       leave in the order they arrived, and a ninth frame for the first
+       slot is dropped as overflow.
+     - releases checked for order
    * - held_basic
      - Held frames on three streams with 5 to 200 us of hold, at line rate
        on the radio port. Release within 2 cycles on an idle port, order
@@ -288,6 +305,26 @@ Tests
        restarts at 0 must be accepted as after a timeout. SEQ_RESYNC and
        the duplicate counter are read around every restart.
      - elapsed slices, also modulo 2^32
+   * - seq_wrap_window
+     - Four streams at the receiving block cross the wrap of the 16-bit
+       sequence number: pairs swapped across it, copies from before it
+       arriving after it, frames 63 and 64 behind the highest number, a
+       late frame taken once inside the window, a jump of exactly
+       SEQ_FORWARD_LIMIT from 65,009 to 497 and one of a frame more, and a
+       resync run from 65,532 to 3. The test plans 5 duplicates, 10
+       out-of-window frames, 985 gaps and one resync, and the model and
+       the block must both agree with that.
+     - SEQ_GAP
+   * - hop_seq_wrap
+     - 66,000 frames of one held stream from A to B, 60 bytes each and
+       74.6 ns apart, so that A's sequence number wraps. The modem has 20
+       to 21 us of delay, and duplicates, cuts and flags frames only
+       within 40 numbers of the wrap. A's numbers must run on through the
+       wrap, B must release exactly one copy of every frame that reached
+       it whole, in A's order, and B's duplicate, gap and drop counters
+       must equal the model. It is in the long list, because it
+       simulates about 5.3 ms of two blocks.
+     - wraps, modem faults, frames released
    * - gates_switch
      - A 20 us list from a base in the past, then a switch to a 12 us list
        on another grid while held frames (class 7) and best effort of
@@ -444,7 +481,8 @@ Tests
      - step latency, edge frames
 
 The CI list is ``dv/top/tests.list``. ``dv/top/long/tests.list`` holds the
-longer runs of the line-rate tests and of hop_sched_reserve.
+longer runs of the line-rate tests and of hop_sched_reserve, and
+hop_seq_wrap.
 
 Each acceptance figure of the requirements' use cases is measured at the
 top level by these tests:
@@ -842,6 +880,61 @@ so the reservation this case needs is 1,612 cells (805.6 frames in
 279.39 us). Run against a copy of the window model that takes the timeout
 difference modulo 2^32 slices, seq_timeout_load fails on the 16 frames
 after the two loads, which that model expects to be duplicates.
+
+reset_held, corner_sorter_equal and seq_wrap_window were run alone with
+seed 1, on a plain and on a coverage build (``python3 dv/run_tests.py
+--list dv/top/tests.list --only NAME``, with ``--coverage`` for the
+second), and both builds took the same path. hop_seq_wrap was run from the
+long list (``python3 dv/run_tests.py --list dv/top/long/tests.list --only
+hop_seq_wrap``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Test
+     - Result
+     - Figures
+   * - reset_held
+     - pass
+     - Before the reset 727 cells were in use toward the radio and 844
+       toward Ethernet, 45 held frames were due 20 us or more later and
+       142 frames were waiting in all. Every register then read its reset
+       value, no frame left either port before 30 us after the latest
+       stale S, and the 8 radio frames of the old streams were dropped as
+       unknown
+   * - corner_sorter_equal
+     - pass
+     - 64 releases in arrival order over four rounds, 4 overflow drops,
+       largest release delay 299 cycles
+   * - seq_wrap_window
+     - pass
+     - 5 duplicates, 10 out-of-window frames, SEQ_GAP 985 and one resync,
+       equal to the plan and to the model, in 51,478 cycles
+   * - hop_seq_wrap
+     - pass
+     - 66,000 frames and one wrap of A's number. Within 40 numbers of the
+       wrap the modem duplicated 21 frames, cut 4 copies and flagged 6. B
+       dropped 17 duplicates, 6 modem errors and 4 runts, counted 6 gaps
+       (the model 6), and released 65,994 frames (one for every frame of
+       which a whole copy arrived) in A's order, all on an idle port
+       within 1 cycle of S. 1,821,718 cycles, 9 to 12 minutes on the
+       shared machine
+
+reset_held and corner_sorter_equal also pass with seeds 2 and 3, and
+seq_wrap_window with seed 2. Run against a copy of the window model that
+takes ``ahead`` and ``behind`` without the modulo 2^16 (a number across the
+wrap counts as far away), seq_wrap_window fails with 32 errors: frames
+that the block sends and the model drops, the planned totals against the
+model's (3 duplicates, 35 out-of-window frames, no gap and 4 resyncs), and
+the block's counters against the model's.
+
+hop_seq_wrap spaces A's frames 74.6 ns apart (9 Gb/s) instead of 67.2 ns.
+The MAC source model starts each frame on the first clock edge after the
+previous one's wire time, a 60-byte frame every 25 cycles, and the MAC
+sink model raises ``tready`` one clock after that edge, a frame every 26
+cycles. At 10 Gb/s B's release delay therefore grew by a cycle a frame,
+past its bound of 2,662 cycles after about 2,660 frames.
 
 Stimulus files
 --------------
