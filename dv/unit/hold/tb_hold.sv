@@ -1201,6 +1201,7 @@ module tb_hold;
       end
       "turn_steps_order": test_turn_steps_order();
       "small_steps": test_small_steps();
+      "small_step_order": begin `include "dv/unit/hold/small_step_order.svh" end
       default: begin
         $display("ERROR: test expected a known name seen %s", test);
         errors++;
