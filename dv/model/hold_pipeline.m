@@ -3,24 +3,31 @@
 
 const
   NSLOT: 4;        -- wheel slots, one turn is 2 * NSLOT half slots
+  ABSMOD: 8 * NSLOT;    -- slot numbers run modulo eight turns
+  KEYMOD: 2 * ABSMOD;   -- sorter keys in half slots, exact within four turns
   NSORT: 2;        -- sorter entries, slot_limit is at most half of them
-  NFR: 2;          -- frames
+  NFR: 2;          -- frames in the unit at once
+  NARRIVE: 2;      -- frames in one run, a frame that has left can come again
   LIMIT: 1;        -- slot_limit, so that two frames can overflow a slot
   LT: 1;           -- late tolerance
   LTSLOT: LT / 2;  -- late tolerance in whole slots, as the restart slot uses it
   MH: 3;           -- max hold, LT + MH <= horizon - 2 slots
   TMAX: 6;         -- last time at which frames arrive or steps come, less forward steps
   FWDMAX: 2;       -- forward steps in one run
+  TURNMAX: 2;      -- of which a turn or more
+  SUBANY: 0;       -- 1: steps under a turn at any time, 0: only as the first step
   BACKMAX: 1;      -- backward steps in one run
   WALKSTEP: 3;     -- forward step that the loader walks
+  SMALLSTEP: 7;    -- forward step just under a turn
   TURNSTEP: 10;    -- forward step of more than a turn: lag sweep
   BIG: 4 * NSLOT;  -- two turns: sweep and drain
   TEND: TMAX + MH + 2;  -- time runs on without arrivals or steps, less forward steps
-  FWDTOP: FWDMAX * BIG;  -- largest sum of forward steps
+  FWDTOP: TURNMAX * BIG + (FWDMAX - TURNMAX) * SMALLSTEP;  -- largest sum of forward steps
 
 type
   tval: 0..TEND + FWDTOP;
-  slotnum: 0..(TEND + FWDTOP) / 2 + 2;
+  slotnum: 0..ABSMOD - 1;
+  keynum: 0..KEYMOD - 1;
   fid: 1..NFR;
   fptr: 0..NFR;
   sidx: 0..NSLOT - 1;
@@ -39,7 +46,7 @@ type
 
   entry_t: record
     valid: boolean;
-    turn: 0..(TEND + FWDTOP) / (2 * NSLOT) + 1;
+    turn: 0..7;
     loaded: boolean;
     cnt: 0..LIMIT;
     head: fptr;
@@ -57,8 +64,10 @@ var
   now: tval;
   off: off_t;
   fwd_steps: 0..FWDMAX;
+  turn_steps: 0..TURNMAX;
   fwd_size: 0..FWDTOP;    -- forward steps taken in this run
   back_steps: 0..BACKMAX;
+  arrivals: 0..NARRIVE;
   turn_pulse: boolean;    -- step of a turn or more, seen one cycle later
   giant_pulse: boolean;   -- step of two turns or more, seen one cycle later
   fr: array[fid] of frame_t;
@@ -94,14 +103,41 @@ var
   max_r: tval;
   max_r_new: boolean;
 
+-- Slot numbers and keys as the unit keeps them, with wrap-safe distances
 function slot_of(s: tval): slotnum;
 begin
-  return s / 2;
+  return (s / 2) % ABSMOD;
 end;
 
 function cur_slot(): slotnum;
 begin
-  return now / 2;
+  return slot_of(now);
+end;
+
+function key_of(s: tval): keynum;
+begin
+  return s % KEYMOD;
+end;
+
+function dist(a: slotnum; b: slotnum): slotnum;
+begin
+  return (a + ABSMOD - b) % ABSMOD;
+end;
+
+function behind(a: slotnum; b: slotnum): boolean;
+begin
+  return dist(a, b) >= ABSMOD / 2;
+end;
+
+-- Key a sorts before key b
+function key_before(a: keynum; b: keynum): boolean;
+begin
+  return (a + KEYMOD - b) % KEYMOD >= KEYMOD / 2;
+end;
+
+function key_due(f: fid): boolean;
+begin
+  return key_before(key_of(fr[f].s), key_of(now + 1));
 end;
 
 function stale(f: fid): boolean;
@@ -136,7 +172,7 @@ begin
   p := srt_n;
   for i: pos do
     if p = srt_n & i < srt_n then
-      if fr[srt[i]].s > fr[f].s then p := i; endif;
+      if key_before(key_of(fr[f].s), key_of(fr[srt[i]].s)) then p := i; endif;
     endif;
   endfor;
   for k := NSORT - 1 to 1 by -1 do
@@ -243,7 +279,7 @@ begin
   e := tab[k % NSLOT];
   live := entry_live(k);
   if live then count := e.cnt; else count := 0; endif;
-  direct := k < load_slot;
+  direct := behind(k, load_slot);
   if !op_drain & count >= LIMIT then
     -- overflow; a queued frame reads its free request from the info RAM
     fr[f].loc := Dropped;
@@ -343,10 +379,10 @@ begin
       load_slot := restart;
     else
       flush_left := flush_left - 1;
-      load_slot := load_slot + 1;
+      load_slot := (load_slot + 1) % ABSMOD;
     endif;
   else
-    load_slot := load_slot + 1;
+    load_slot := (load_slot + 1) % ABSMOD;
   endif;
 end;
 
@@ -355,8 +391,10 @@ begin
   now := 0;
   off := 0;
   fwd_steps := 0;
+  turn_steps := 0;
   fwd_size := 0;
   back_steps := 0;
+  arrivals := 0;
   turn_pulse := false;
   giant_pulse := false;
   for f: fid do
@@ -402,17 +440,48 @@ begin
   max_r_new := false;
 end;
 
--- One clock cycle. dt: time (0 stands, 1 advances half a slot, 2 to 4 are
--- forward steps, 5 a backward step); a: arriving frame (0 none) with release
--- time local + rsel - 1; ready: egate takes a frame.
-ruleset dt: 0..5; a: fptr; rsel: 0..2; ready: boolean do
+-- A due head holds time and steps up once it is more than the late
+-- tolerance and half a slot behind, because egate takes every frame within
+-- a few cycles and a half slot lasts 46.
+function head_taken(): boolean;
+begin
+  return srt_n = 0 | !key_before(key_of(fr[srt[0]].s), (now % KEYMOD + KEYMOD - LT - 1) % KEYMOD);
+end;
+
+-- Time moves on once the loader has loaded the slot that time moves into,
+-- as the unit sees it
+function time_may_advance(): boolean;
+begin
+  return behind(slot_of(now + 1), load_slot) & head_taken();
+end;
+
+-- Forward steps. Without SUBANY a run has one step of any kind and, while
+-- the first is handled, one more of 1.25 turns. With SUBANY steps under a
+-- turn come at any time.
+function step_allowed(dt: 0..6): boolean;
+begin
+  if fwd_steps = FWDMAX | !head_taken() then return false; endif;
+  if SUBANY = 0 then
+    return (dt <= 4 & fwd_steps = 0) | (dt = 3 & back_steps = 0 & handling());
+  endif;
+  return dt = 2 | dt = 6 | (turn_steps = 0 & dt <= 4) |
+         (dt = 3 & turn_steps < TURNMAX & back_steps = 0 & handling());
+end;
+
+-- One clock cycle. dt: time (0 stands, 1 advances half a slot, 2 to 4 and 6
+-- are forward steps, 5 a backward step); a: arriving frame (0 none) with
+-- release time local + rsel - 1; ready: egate takes a frame.
+ruleset dt: 0..6; a: fptr; rsel: 0..2; ready: boolean do
 rule "cycle"
-  (dt = 0 | (dt = 1 & now - fwd_size < TEND & load_slot > slot_of(now + 1)) |
+  (dt = 0 |
+   (dt = 1 & now - fwd_size < TEND & time_may_advance() & !flush & q_count = 0 & !drain & !pending) |
    (now - fwd_size < TMAX &
-    ((dt <= 4 & fwd_steps = 0) | (dt = 3 & fwd_steps = 1 & back_steps = 0 & handling()) |
-     (dt = 5 & back_steps < BACKMAX & fwd_steps < FWDMAX)))) &
-  (a = 0 | (now - fwd_size <= TMAX & fr[a].loc = Idle & now >= off & now - off + rsel >= 1 &
-            (a = 1 | fr[a - 1].loc != Idle))) &
+    ((dt = 1 & fwd_steps = 0) | ((dt >= 2 & dt <= 4) | dt = 6) & step_allowed(dt) |
+     (dt = 5 & back_steps < BACKMAX & (SUBANY = 1 | fwd_steps < FWDMAX))))) &
+  (a = 0 | (now - fwd_size <= TMAX & now >= off & now - off + rsel >= 1 &
+            ((fr[a].loc = Idle & (a = 1 | fr[a - 1].loc != Idle)) |
+             ((fr[a].loc = Gone | fr[a].loc = Dropped) & arrivals < NARRIVE &
+              !(exists g: fid do fr[g].loc = Idle endexists))))) &
   (a != 0 | rsel = 0)
 ==>
 var
@@ -422,6 +491,7 @@ var
   listable, queueable, queue_open, frozen, ahead, sweep_wait: boolean;
   want_load, want_replay, want_admit: boolean;
   grant_load, grant_replay, grant_admit: boolean;
+  lag: slotnum; lag_behind: boolean;
   force_due, h_move, fetch, trigger, drain_done, lag_turn: boolean;
   giant_now, turn_now: boolean;
   stale_waiting, busy, take_now, take_pending, take_up, take_giant, defer, hold_head: boolean;
@@ -432,7 +502,9 @@ begin
   force_due := drain | (flush & sweep_giant) | pending;
   fetch := op = OpFetch;
   h_move := hst != 0 & pend = 0 & !fetch;
-  lag_turn := cur_slot() + 1 >= load_slot + NSLOT + 1;
+  lag := dist((cur_slot() + 1) % ABSMOD, load_slot);
+  lag_behind := lag < ABSMOD / 2;
+  lag_turn := lag_behind & lag > NSLOT;
   drain_done := drain & srt_n = 0 & q_count = 0 & op = OpIdle &
                 !(hst != 0 & stale(hst)) & !(pend != 0 & stale(pend));
 
@@ -455,8 +527,9 @@ begin
   -- head waits.
   if srt_n > 0 & ready & !h_move & !fetch & !hold_head then
     h := srt[0];
-    if (force_due | fr[h].s <= now) &
-       (op != OpWalk | walk_left = 0 | slot_of(fr[h].s) < op_slot) then
+    if (force_due | key_due(h)) &
+       (op != OpWalk | walk_left = 0 | behind(slot_of(fr[h].s), op_slot)) then
+      assert fr[h].s <= now "frame released before its S";
       for g: fid do
         if held(g) then
           assert fr[g].s >= fr[h].s "release out of S order";
@@ -476,11 +549,11 @@ begin
       f := pend;
       k := slot_of(fr[f].s);
       stl := stale(f);
-      listable := k < load_slot + NSLOT;
+      listable := behind(k, load_slot) | dist(k, load_slot) < NSLOT;
     endif;
     queue_open := flush | q_count != 0;
     if adm & queue_open then
-      queueable := stl | (k >= restart & k < restart + NSLOT);
+      queueable := stl | dist(k, restart) < NSLOT;
     endif;
     frozen := drain | q_count != 0 | pending;
     ahead := flush & !flush_started & adm & stl & listable;
@@ -488,7 +561,7 @@ begin
     if flush then
       want_load := !sweep_wait;
     else
-      want_load := load_slot <= cur_slot() + 1 & !frozen;
+      want_load := lag_behind & !frozen;
     endif;
     want_replay := !flush & q_count != 0;
     if adm then
@@ -499,7 +572,7 @@ begin
       elsif stl then
         want_admit := true;
       elsif frozen then
-        want_admit := k >= load_slot & k < load_slot + NSLOT;
+        want_admit := dist(k, load_slot) < NSLOT;
       else
         want_admit := listable;
       endif;
@@ -595,7 +668,7 @@ begin
     flush := true;
     flush_started := false;
     flush_left := NSLOT;
-    restart := cur_slot() - LTSLOT - 2;
+    restart := (cur_slot() + ABSMOD - LTSLOT - 2) % ABSMOD;
     sweep_giant := take_up & take_giant;
   endif;
   if drain_done then drain := false; endif;
@@ -611,9 +684,16 @@ begin
   endif;
   if a != 0 & hst = 0 & !pending then
     arrive(a, now - off + rsel - 1);
+    arrivals := arrivals + 1;
   endif;
 
   -- Time
+  if dt = 2 | dt = 6 then
+    cover "step under a turn in a sweep" SUBANY = 0 | flush;
+    cover "step under a turn with a queue" SUBANY = 0 | (!flush & q_count != 0);
+    cover "step under a turn in a drain" SUBANY = 0 | drain;
+    cover "step under a turn while a turn step waits" SUBANY = 0 | pending;
+  endif;
   turn_pulse := false;
   giant_pulse := false;
   if dt = 1 then
@@ -622,14 +702,20 @@ begin
     now := now + WALKSTEP;
     fwd_steps := fwd_steps + 1;
     fwd_size := fwd_size + WALKSTEP;
+  elsif dt = 6 then
+    now := now + SMALLSTEP;
+    fwd_steps := fwd_steps + 1;
+    fwd_size := fwd_size + SMALLSTEP;
   elsif dt = 3 then
     now := now + TURNSTEP;
     fwd_steps := fwd_steps + 1;
+    turn_steps := turn_steps + 1;
     fwd_size := fwd_size + TURNSTEP;
     turn_pulse := true;
   elsif dt = 4 then
     now := now + BIG;
     fwd_steps := fwd_steps + 1;
+    turn_steps := turn_steps + 1;
     fwd_size := fwd_size + BIG;
     turn_pulse := true;
     giant_pulse := true;
@@ -657,8 +743,10 @@ begin
   now := 0;
   off := 0;
   fwd_steps := 0;
+  turn_steps := 0;
   fwd_size := 0;
   back_steps := 0;
+  arrivals := 0;
   for f: fid do
     undefine fr[f];
     fr[f].loc := Idle;
@@ -764,6 +852,12 @@ end;
 invariant "queue count"
   q_count = queue_frames();
 
+-- A unit with nothing to do holds no frame that is due
+invariant "due frame left while the unit is idle"
+  (op = OpIdle & hst = 0 & pend = 0 & !flush & q_count = 0 & !drain & !pending & !turn_pulse &
+   behind((cur_slot() + 1) % ABSMOD, load_slot) & (srt_n = 0 | !key_due(srt[0]))) ->
+  forall f: fid do held(f) -> fr[f].s > now endforall;
+
 invariant "sorter order"
   forall i: pos do
     (i + 1 < srt_n) -> fr[srt[i]].s <= fr[srt[i + 1]].s
@@ -772,7 +866,8 @@ invariant "sorter order"
 -- Reached states, printed with their counts
 cover "record live" rec[0].v;
 cover "sorter full" srt_n = NSORT;
-cover "walk of a skipped slot" op = OpWalk & walk_left > 0 & !op_flush & op_slot + 1 < cur_slot();
+cover "walk of a skipped slot" op = OpWalk & walk_left > 0 & !op_flush & dist(cur_slot(), op_slot) >= 2 &
+  dist(cur_slot(), op_slot) < NSLOT;
 cover "lag sweep" flush & !sweep_giant & flush_started;
 cover "giant sweep" flush & sweep_giant & flush_started;
 cover "stale frame ahead of the sweep" flush & (exists f: fid do fr[f].loc = List & stale(f) endexists);
@@ -781,8 +876,13 @@ cover "two frames queued" q_count = 2;
 cover "queued frame admitted" op = OpAdmit & op_replay & !op_drain;
 cover "queued frame overflows" op = OpFetch;
 cover "new frame waits behind the queue" !flush & q_count > 0 & pend != 0;
-cover "walk from the restart slot" !flush & q_count = 0 & !drain & load_slot + 2 < cur_slot();
+cover "walk from the restart slot" !flush & q_count = 0 & !drain & dist(cur_slot(), load_slot) >= 3 &
+  dist(cur_slot(), load_slot) < NSLOT;
 cover "drain" drain & srt_n > 0;
 cover "turn step waits" pending;
 cover "turn step waits in a sweep" pending & flush;
 cover "two forward steps" fwd_steps = 2;
+cover "loader more than a turn behind after a sweep" SUBANY = 0 |
+  (!flush & q_count = 0 & dist((cur_slot() + 1) % ABSMOD, load_slot) > NSLOT);
+cover "two records live" BACKMAX < 2 | rec[1].v;
+cover "floor live" BACKMAX < 3 | floor.v;
