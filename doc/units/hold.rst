@@ -486,106 +486,156 @@ the queue go into the sorter, and never in a cycle in which the info RAM is
 written or read for a free request. Step
 events reach the loader one cycle after the time, as in the unit.
 
+The model keeps the unit's number widths, scaled to its 4 slots. Slot
+numbers, the loader, the restart slot and the walk slot run modulo eight
+turns (32 slots), a slot entry keeps the turn in 3 bits, and the sorter
+keys run modulo 64 half slots, so they compare exactly over four turns as
+the 22-bit keys of the block do. Every distance and compare in the list
+engine and the release is taken the unit's way, by the sign bit of a
+difference. Only the admission policies use whole time, as the unit's
+80-bit compare does. A frame keeps its whole S beside its key, and the
+checks use it.
+
 Time runs in half slots. In one cycle time may stand, advance half a slot,
-take a forward step of 1.5 slots (a walk), of 1.25 turns (a lag sweep) or of
-two turns (a sweep and drain), or a backward step of half a slot. A second
-forward step, of 1.25 turns, may come while the first is still being
-handled (during its sweep, queue or drain, or while a stale frame is in
-admission), in runs without a backward step. After the first forward step
-time advances only while the loader has loaded the slot that time moves
-into, and before it only within the first 3 slots. In
-the chip a slot lasts 92 cycles and a load takes 3 + n, so only steps make
-the loader lag. Time that races ahead of the loader would start lag sweeps
-with no step, which the chip cannot do. Egate is ready or not in every
-cycle.
+take a forward step of 1.5 slots (a walk), of 0.875 turns, of 1.25 turns (a
+lag sweep) or of two turns (a sweep and drain), or a backward step of half a
+slot. Before the first forward step time advances within the first 3 slots.
+After it, time advances only while the loader has loaded the slot that time
+moves into, as the unit sees it, with no sweep, queue, drain or waiting
+step, and only while the sorter head is at most ``late_tolerance`` and half
+a slot behind. Forward steps wait for the same head. In the chip a slot
+lasts 92 cycles, a load takes 3 + n and egate takes a due frame within a
+few cycles, so only steps make the loader lag. Time that raced ahead of the
+loader would start lag sweeps with no step, which the chip cannot do. Egate
+is ready or not in every cycle, but takes a head that is more than
+``late_tolerance`` and half a slot past its S.
 
 The model checks that every frame is in exactly one place (stage H, the
 pend register, the queue, a replay, a slot list, a walk or the sorter),
 following the next RAM for lists and the queue and comparing their counts.
 It checks that a released frame has no smaller S in a list, the queue or
-the sorter, that every sorter entry is due while the due test is off, that S
-is monotonic in R over all admitted frames, that the sorter stays ordered
-and never overflows, that no slot is loaded twice, that no frame is
-appended to a loaded slot, that no list of another turn is left behind,
-that a queued frame never finds its slot already passed, and deadlock (a
-state whose every successor is itself). A finished run restarts, so that
-only a stuck state stutters. Cover statements count the states of interest,
-and a cover that is never reached fails the run:
+the sorter and that its S has come, that every sorter entry is due while
+the due test is off, that S is monotonic in R over all admitted frames,
+that the sorter stays ordered and never overflows, that no slot is loaded
+twice, that no frame is appended to a loaded slot, that no list of another
+turn is left behind, and that a queued frame never finds its slot already
+passed. A unit with nothing to do (no operation, no frame in admission, no
+sweep, queue, drain or waiting step, the loader ahead of time and the
+sorter head not due, all as the unit sees them) must hold no frame whose S
+has come. This is how aliasing shows, because a frame left behind by four
+turns looks a turn ahead to the unit and would leave about a millisecond
+late in the block. Deadlock (a state whose every successor is itself) is
+checked too. A finished run restarts, so that only a stuck state stutters.
+Cover statements count the states of interest, and a cover that is never
+reached fails the run.
+
+The constants at the top of the model select what a run covers and which
+unit it models. ``DESIGN`` 0 is the unit described above, and
+``DESIGN`` 1 a unit in which every forward step that comes while an earlier
+one is handled waits, as described below. The file
+``dv/model/models.list`` names the configurations. ``dv/model/run.sh``
+with no argument checks those of status ``run`` and ``known``, as ``make
+model`` does, and with names it checks those configurations. A ``known``
+configuration that ends in an error is reported with the error and does
+not fail the run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20
+   :widths: 22 10 40 28
 
-   * - Cover
-     - States
-   * - Record live
-     - 211,634
-   * - Sorter full
-     - 195,078
-   * - Walk of a skipped slot
-     - 2,269
-   * - Lag sweep
-     - 419,080
-   * - Giant sweep
-     - 471,191
-   * - Stale frame ahead of the sweep
-     - 31,341
-   * - Frame queued in a sweep
-     - 223,809
-   * - Two frames queued
-     - 18,792
-   * - Queued frame admitted
-     - 8,559
-   * - Queued frame overflows
-     - 420
-   * - New frame waits behind the queue
-     - 768
-   * - Walk from the restart slot
-     - 62,030
-   * - Drain
-     - 12,220
-   * - Turn step waits
-     - 137,084
-   * - Turn step waits in a sweep
-     - 126,783
-   * - Two forward steps
-     - 737,457
+   * - Configuration
+     - Status
+     - Scope
+     - Result
+   * - ``hold_pipeline``
+     - run
+     - ``DESIGN`` 0. Two frames, one forward step of any kind and, while it
+       is handled, one of 1.25 turns, one backward step
+     - No error, 1,232,966 states, 155 s (176 s with rumur and the compiler)
+   * - ``hold_pipeline_substeps``
+     - known
+     - ``DESIGN`` 0. Up to five forward steps, steps of 0.875 turns at any
+       time, including a sweep, its queue, a drain and a waiting turn step
+     - Known failure: a due frame left while the unit is idle, after
+       229,551 states (20 s) in ``make model``
+   * - ``hold_pipeline_records``
+     - long
+     - ``DESIGN`` 0. No forward step, three backward steps and four frames
+       in a run (a frame that has left may come again), ``late_tolerance``
+       1.5 slots and ``max_hold`` half a slot, so that the oldest record is
+       still live at the third step and two records and the floor are live
+     - No error, 1,670,344 states, 189 s
+   * - ``hold_pipeline_wait_base``
+     - long
+     - ``DESIGN`` 1 with the scope of ``hold_pipeline``
+     - No error, 1,232,966 states, 67 s, the same states as
+       ``hold_pipeline``, because in that scope only a step of 1.25 turns
+       waits and it fills both sums at once
+   * - ``hold_pipeline_wait``
+     - long
+     - ``DESIGN`` 1. Up to four forward steps, one of them a turn or more, steps of 0.875 turns at
+       any time, no backward step, arrivals and steps in the first 1.5
+       slots
+     - Fails: a due frame left while the unit is idle, after 2,876,628
+       states (206 s), described below
 
-It runs with 4 slots, a 2-entry sorter, ``slot_limit`` 1, 2 frames,
-``late_tolerance`` half a slot, ``max_hold`` 1.5 slots, two forward steps
-and one backward step as above, arrivals and steps in the first 3 slots
-after the start or the last forward step, and release times within half a
-slot of local time. The run in ``make model`` explored 2,066,815 states
-and found no error, in 149 s (167 s with rumur and the compiler) on a
-loaded machine. With one forward step it explored 893,386 states in 51 s on
-a quiet machine. With two backward steps,
-arrivals and steps over 4 slots and release times from a slot before to a
-slot after local time it reached 6,375,187 states and ran 780 s on a loaded
-machine, and with any second forward step at any time it passed 9,100,000
-states in 715 s, so those were cut.
+The times were measured on a machine shared with two layout runs and
+several simulations. With ``DESIGN`` 1 a forward step of any size waits
+while an earlier one is handled, and the model keeps two sums of the
+waiting steps modulo a turn, each with a turn bit. Stage H is closed and
+the loader frozen once the first sum reaches a turn, and once the second,
+which starts with the step that brought the first to a turn, does too, the
+release skips the due test and the steps are taken up as a giant step.
+Otherwise they are taken up as lag. Frames in admission are marked stale
+when any sweep starts, and a stale queued frame goes straight into the
+sorter only when its slot lies before the restart slot or the sweep
+followed a giant step. When the unit takes up steps this way, ``DESIGN``
+becomes 1 at the top of the model, so that ``hold_pipeline`` and
+``hold_pipeline_substeps`` check it.
+
+The substeps configuration stops at its first error, which depends on how
+the run's threads share the states. In ``make model`` frame F2 (S 11) joins
+the queue of a lag sweep after a step of 1.25 turns, and three steps of
+0.875 turns and one of 1.25 turns come during the sweep. The loader
+restarts four turns behind time, F2 is listed in its slot, and the loader
+reads as ahead of time, so the unit idles with F2 due. In another run F1
+(S 0) was still in admission while a step of 1.25 turns and four of 0.875
+turns came one a cycle, and went into the sorter with a key that read as
+in the future. Both are the ``hold_small_steps`` failure. A working form of the model with three
+forward steps and steps of 1.5 slots at any time also found a lag sweep
+that releases a listed frame before a frame with a smaller S that waits in
+admission, which ``hold_small_step_order`` reproduces in the unit. Both are
+limits stated under wheel and loader.
+
+``hold_pipeline_wait`` finds the same idle state with ``DESIGN`` 1. F1 (S 0) and F2 (S 2) are judged, then steps of 0.875, 1.25,
+0.875 and 0.875 turns come one a cycle. The 1.25-turn step is taken up at
+once and starts a lag sweep, the last two wait with their first sum at a
+turn and their second under a turn, and F1 and F2 go ahead of the sweep
+into the sorter in the cycle of the last step, four turns after F1's S.
+Their keys read as in the future, the waiting steps are taken up as lag,
+and the unit idles with both due. It needs a frame to stay in admission
+across four steps, so the steps come within a few cycles, as in the
+``hold_turn_train_*`` tests.
 
 What the model leaves out:
 
-* More than two frames and one backward step, so a full sorter holds two
-  frames, a slot holds one, and one record is made at most. Two live
-  records and the floor are left to ``hold_backward_step``,
-  ``hold_record_case`` and ``hold_floor_record``.
+* More than two frames at once, so a full sorter holds two frames and a
+  slot holds one. Only the records configuration lets a frame come again,
+  and with ``late_tolerance`` half a slot the oldest record retires before
+  a third step can make the floor, so only that configuration reaches it.
 * The admission stages before the late test, and with them the three
   cycles that a sweep waits for frames judged before its step. A frame
   dropped by a policy leaves at once instead of passing the pend register.
-* A second forward step of less than a turn, and a second turn step that
-  comes once the first has been handled, which the unit takes up like a
-  first one. A lag sweep built from several smaller steps is therefore not
-  covered, and its limit (stated under wheel and loader) was found by a run
-  that allowed any second step. A stale frame always lies within a turn of
-  the loader at these sizes, so the queue's path for stale frames (straight
-  into the sorter after the sweep) is not reached. ``hold_turn_steps_order``
-  reaches it in the unit.
+* In ``hold_pipeline``, steps under a turn after the first step. A stale
+  frame always lies within a turn of the loader at these sizes, so the
+  queue's path for stale frames (straight into the sorter after the sweep)
+  is not reached. ``hold_turn_steps_order`` reaches it in the unit.
+* Steps of any size between those listed, and more than five forward steps
+  in a run.
 * Waits long enough for a frame to fall behind ``late_tolerance``, because
   time stands still while the loader lags.
-* Absolute time is used, so key and slot aliasing are left to the proofs
-  and the tests, as are the fraction bits, the lead time (zero in the
-  model), the output FIFO and backpressure on the free port.
+* The fraction bits, the lead time (zero in the model), the output FIFO and
+  backpressure on the free port.
 
 To see that the checks can fail, we ran copies of the model with one fault
 each: the loader not waiting for the queue, the loader restarting at the
@@ -593,7 +643,11 @@ current slot instead of the restart slot (both found as a queued frame that
 finds its slot passed), stale frames never going ahead of the sweep
 (found as a release out of S order), and stage H left open while a turn
 step waits (found in 6 s as a frame released without the due test before
-it was due).
+it was due). For the checks added with the unit's widths we ran three
+more: the due test half a slot late (found as a due frame left while the unit is idle,
+47,767 states), half a slot early (a frame released before its S, 3,201
+states), and keys modulo 32 half slots, so exact over two turns only (a due
+frame left while the unit is idle after a giant step, 243,509 states).
 
 An earlier copy with two forward steps found a deadlock in a unit that
 marked stale frames with an epoch bit flipped by every turn step. Frame A

@@ -15,17 +15,19 @@ const
   TMAX: 6;         -- last time at which frames arrive or steps come, less forward steps
   FWDMAX: 2;       -- forward steps in one run
   TURNMAX: 2;      -- of which a turn or more
+  DESIGN: 0;       -- 1: every forward step waits while an earlier one is handled
   SUBANY: 0;       -- 1: steps under a turn at any time, 0: only as the first step
   BACKMAX: 1;      -- backward steps in one run
   WALKSTEP: 3;     -- forward step that the loader walks
   SMALLSTEP: 7;    -- forward step just under a turn
   TURNSTEP: 10;    -- forward step of more than a turn: lag sweep
   BIG: 4 * NSLOT;  -- two turns: sweep and drain
+  TURN: 2 * NSLOT;
   TEND: TMAX + MH + 2;  -- time runs on without arrivals or steps, less forward steps
   FWDTOP: TURNMAX * BIG + (FWDMAX - TURNMAX) * SMALLSTEP;  -- largest sum of forward steps
 
 type
-  tval: 0..TEND + FWDTOP;
+  tval: 0..TEND + FWDTOP + 2;
   slotnum: 0..ABSMOD - 1;
   keynum: 0..KEYMOD - 1;
   fid: 1..NFR;
@@ -42,6 +44,7 @@ type
     r: tval;
     s: tval;
     st: boolean;     -- judged before a turn step taken up since
+    dq: boolean;     -- queued to go straight into the sorter
   end;
 
   entry_t: record
@@ -70,6 +73,8 @@ var
   arrivals: 0..NARRIVE;
   turn_pulse: boolean;    -- step of a turn or more, seen one cycle later
   giant_pulse: boolean;   -- step of two turns or more, seen one cycle later
+  fwd_pulse: boolean;     -- forward step of any size, seen one cycle later
+  fwd_part: 0..TURN - 1;  -- its size modulo a turn
   fr: array[fid] of frame_t;
   tab: array[sidx] of entry_t;
   nxt: array[fid] of fptr;
@@ -93,7 +98,11 @@ var
   restart: slotnum;
   sweep_giant: boolean;
   drain: boolean;
-  pending: boolean;        -- turn step not yet taken up
+  pending: boolean;        -- step not yet taken up
+  wait_part: 0..TURN - 1;  -- waiting steps modulo a turn
+  wait_turn: boolean;      -- waiting steps add up to a turn or more
+  closed_part: 0..TURN - 1;  -- steps from the one that made wait_turn
+  closed_turn: boolean;      -- and those add up to a turn or more
   q_first: fptr;
   q_tail: fptr;
   q_count: 0..NFR;
@@ -157,6 +166,15 @@ end;
 function handling(): boolean;
 begin
   return flush | q_count != 0 | drain | (hst != 0 & fr[hst].st) | (pend != 0 & fr[pend].st);
+end;
+
+-- Release without the due test
+function forced_due(): boolean;
+begin
+  if DESIGN = 0 then
+    return drain | (flush & sweep_giant) | pending;
+  endif;
+  return drain | (flush & sweep_giant) | (pending & wait_turn & closed_turn);
 end;
 
 -- Admitted and not yet released
@@ -254,6 +272,7 @@ begin
       endfor;
       fr[f].s := s;
       fr[f].st := false;
+      fr[f].dq := false;
       fr[f].loc := Judged;
       hst := f;
       if !max_r_v | r > max_r then
@@ -397,6 +416,8 @@ begin
   arrivals := 0;
   turn_pulse := false;
   giant_pulse := false;
+  fwd_pulse := false;
+  fwd_part := 0;
   for f: fid do
     undefine fr[f];
     fr[f].loc := Idle;
@@ -427,6 +448,10 @@ begin
   sweep_giant := false;
   drain := false;
   pending := false;
+  wait_part := 0;
+  wait_turn := false;
+  closed_part := 0;
+  closed_turn := false;
   q_first := 0;
   q_tail := 0;
   q_count := 0;
@@ -456,15 +481,16 @@ begin
 end;
 
 -- Forward steps. Without SUBANY a run has one step of any kind and, while
--- the first is handled, one more of 1.25 turns. With SUBANY steps under a
--- turn come at any time.
+-- the first is handled, one more of 1.25 turns. With SUBANY steps of 0.875
+-- turns come at any time, and the second turn step only while the first is
+-- handled.
 function step_allowed(dt: 0..6): boolean;
 begin
   if fwd_steps = FWDMAX | !head_taken() then return false; endif;
   if SUBANY = 0 then
     return (dt <= 4 & fwd_steps = 0) | (dt = 3 & back_steps = 0 & handling());
   endif;
-  return dt = 2 | dt = 6 | (turn_steps = 0 & dt <= 4) |
+  return dt = 6 | (fwd_steps = 0 & dt = 2) | (turn_steps = 0 & (dt = 3 | dt = 4)) |
          (dt = 3 & turn_steps < TURNMAX & back_steps = 0 & handling());
 end;
 
@@ -477,7 +503,7 @@ rule "cycle"
    (dt = 1 & now - fwd_size < TEND & time_may_advance() & !flush & q_count = 0 & !drain & !pending) |
    (now - fwd_size < TMAX &
     ((dt = 1 & fwd_steps = 0) | ((dt >= 2 & dt <= 4) | dt = 6) & step_allowed(dt) |
-     (dt = 5 & back_steps < BACKMAX & (SUBANY = 1 | fwd_steps < FWDMAX))))) &
+     (dt = 5 & back_steps < BACKMAX & (SUBANY = 1 | FWDMAX = 0 | fwd_steps < FWDMAX))))) &
   (a = 0 | (now - fwd_size <= TMAX & now >= off & now - off + rsel >= 1 &
             ((fr[a].loc = Idle & (a = 1 | fr[a - 1].loc != Idle)) |
              ((fr[a].loc = Gone | fr[a].loc = Dropped) & arrivals < NARRIVE &
@@ -494,12 +520,14 @@ var
   lag: slotnum; lag_behind: boolean;
   force_due, h_move, fetch, trigger, drain_done, lag_turn: boolean;
   giant_now, turn_now: boolean;
-  stale_waiting, busy, take_now, take_pending, take_up, take_giant, defer, hold_head: boolean;
+  stale_waiting, busy, take_now, take_pending, take_up, take_turn, take_giant, defer, hold_head: boolean;
+  part_sum: 0..2 * TURN;
+  cross, judging: boolean;
 begin
   -- Signals from the state at the start of the cycle
   giant_now := giant_pulse;
   turn_now := turn_pulse;
-  force_due := drain | (flush & sweep_giant) | pending;
+  force_due := forced_due();
   fetch := op = OpFetch;
   h_move := hst != 0 & pend = 0 & !fetch;
   lag := dist((cur_slot() + 1) % ABSMOD, load_slot);
@@ -513,19 +541,37 @@ begin
   stale_waiting := (hst != 0 & stale(hst)) | (pend != 0 & stale(pend));
   busy := flush | q_count != 0 | drain | stale_waiting;
   take_now := turn_now & !pending & !busy;
-  take_pending := pending & !busy & srt_n = 0;
-  take_up := take_now | take_pending;
-  take_giant := take_pending | giant_now;
-  defer := turn_now & !take_up;
-  trigger := !flush & q_count = 0 & ((take_up & take_giant) | (lag_turn & !pending & !defer));
+  if DESIGN = 0 then
+    take_pending := pending & !busy & srt_n = 0;
+    take_up := take_now | take_pending;
+    take_turn := take_up;
+    take_giant := take_pending | giant_now;
+    defer := turn_now & !take_up;
+  else
+    -- Steps of any size wait while one is handled. Once they add up to a
+    -- turn and then another, they are taken up as a giant step, and
+    -- otherwise as lag.
+    if wait_turn & closed_turn then
+      take_pending := pending & !busy & srt_n = 0;
+    else
+      take_pending := pending & !busy & !fwd_pulse;
+    endif;
+    take_up := take_now | take_pending;
+    take_turn := take_now | (take_pending & wait_turn & closed_turn);
+    take_giant := (take_pending & wait_turn & closed_turn) | giant_now;
+    defer := fwd_pulse & !take_up & (pending | busy);
+  endif;
+  trigger := !flush & q_count = 0 & ((take_turn & take_giant) | (lag_turn & !pending & !defer));
   hold_head := !flush & srt_n < NSORT &
-               ((op = OpAdmit & op_drain) | (q_count != 0 & stale(q_first)));
+               ((op = OpAdmit & op_drain) | (q_count != 0 & fr[q_first].dq));
 
   -- Release of the sorter head. The admission write and a free-request read
   -- of the info RAM go first. While a list is walked, only frames of earlier
   -- slots leave, and while stale frames of the queue go into the sorter the
   -- head waits.
-  if srt_n > 0 & ready & !h_move & !fetch & !hold_head then
+  -- Egate may stall, but it takes a head that is more than the late
+  -- tolerance and half a slot past its S, because its queues take every frame
+  if srt_n > 0 & (ready | fr[srt[0]].s + LT + 1 < now) & !h_move & !fetch & !hold_head then
     h := srt[0];
     if (force_due | key_due(h)) &
        (op != OpWalk | walk_left = 0 | behind(slot_of(fr[h].s), op_slot)) then
@@ -555,7 +601,7 @@ begin
     if adm & queue_open then
       queueable := stl | dist(k, restart) < NSLOT;
     endif;
-    frozen := drain | q_count != 0 | pending;
+    frozen := drain | q_count != 0 | (pending & (DESIGN = 0 | wait_turn));
     ahead := flush & !flush_started & adm & stl & listable;
     sweep_wait := !flush_started & ((hst != 0 & stale(hst)) | (adm & stl));
     if flush then
@@ -590,7 +636,8 @@ begin
       op := OpAdmit;
       op_replay := true;
       op_frame := q_first;
-      op_drain := stale(q_first);
+      op_drain := fr[q_first].dq;
+      fr[q_first].dq := false;
       fr[q_first].loc := Replay;
       if q_count = 1 then
         q_first := 0;
@@ -613,6 +660,11 @@ begin
         q_tail := f;
         q_count := q_count + 1;
         fr[f].loc := Queue;
+        if DESIGN = 0 then
+          fr[f].dq := stl;
+        else
+          fr[f].dq := stl & (sweep_giant | behind(k, restart));
+        endif;
         pend := 0;
       else
         op := OpAdmit;
@@ -654,13 +706,42 @@ begin
     op_flush := false;
   endif;
 
-  -- Turn step taken up: frames in stage H and the pend register are stale
-  if take_up then
-    pending := false;
+  -- Turn step taken up, or with DESIGN a sweep started: frames in stage H
+  -- and the pend register are stale
+  if take_turn | (DESIGN = 1 & trigger) then
     if hst != 0 then fr[hst].st := true; endif;
     if pend != 0 then fr[pend].st := true; endif;
+  endif;
+  if DESIGN = 0 | SUBANY = 0 | (take_pending & !take_turn) then
+    cover "waiting steps taken up as lag" true;
+  endif;
+  if take_up then
+    pending := false;
+    wait_part := 0;
+    wait_turn := false;
+    closed_part := 0;
+    closed_turn := false;
   elsif defer then
     pending := true;
+    if DESIGN = 1 then
+      -- The step that brings the first sum to a turn starts the second
+      cross := false;
+      if !wait_turn then
+        part_sum := wait_part + fwd_part;
+        cross := turn_now | part_sum >= TURN;
+        if cross then wait_part := 0; else wait_part := part_sum; endif;
+      endif;
+      if (wait_turn | cross) & !closed_turn then
+        part_sum := closed_part + fwd_part;
+        if turn_now | part_sum >= TURN then
+          closed_turn := true;
+          closed_part := 0;
+        else
+          closed_part := part_sum;
+        endif;
+      endif;
+      if cross then wait_turn := true; endif;
+    endif;
   endif;
 
   -- Sweep trigger and drain
@@ -672,7 +753,7 @@ begin
     sweep_giant := take_up & take_giant;
   endif;
   if drain_done then drain := false; endif;
-  if !flush & !trigger then sweep_giant := false; endif;
+  if !flush & !trigger & q_count = 0 then sweep_giant := false; endif;
   if !flush & !trigger & q_count = 0 then undefine restart; endif;
 
   -- Stage H to the pend register, then a new arrival into stage H, which is
@@ -682,13 +763,14 @@ begin
     fr[pend].loc := Pend;
     hst := 0;
   endif;
-  if a != 0 & hst = 0 & !pending then
+  judging := !pending | (DESIGN = 1 & !wait_turn);
+  if a != 0 & hst = 0 & judging then
     arrive(a, now - off + rsel - 1);
     arrivals := arrivals + 1;
   endif;
 
   -- Time
-  if dt = 2 | dt = 6 then
+  if dt = 6 | (SUBANY = 0 & dt = 2) | FWDMAX = 0 then
     cover "step under a turn in a sweep" SUBANY = 0 | flush;
     cover "step under a turn with a queue" SUBANY = 0 | (!flush & q_count != 0);
     cover "step under a turn in a drain" SUBANY = 0 | drain;
@@ -696,21 +778,26 @@ begin
   endif;
   turn_pulse := false;
   giant_pulse := false;
+  fwd_pulse := dt = 2 | dt = 3 | dt = 4 | dt = 6;
+  fwd_part := 0;
   if dt = 1 then
     now := now + 1;
   elsif dt = 2 then
     now := now + WALKSTEP;
     fwd_steps := fwd_steps + 1;
     fwd_size := fwd_size + WALKSTEP;
+    fwd_part := WALKSTEP % TURN;
   elsif dt = 6 then
     now := now + SMALLSTEP;
     fwd_steps := fwd_steps + 1;
     fwd_size := fwd_size + SMALLSTEP;
+    fwd_part := SMALLSTEP % TURN;
   elsif dt = 3 then
     now := now + TURNSTEP;
     fwd_steps := fwd_steps + 1;
     turn_steps := turn_steps + 1;
     fwd_size := fwd_size + TURNSTEP;
+    fwd_part := TURNSTEP % TURN;
     turn_pulse := true;
   elsif dt = 4 then
     now := now + BIG;
@@ -726,7 +813,7 @@ begin
   retire();
 
   -- Without the due test every sorter entry is due
-  if drain | (flush & sweep_giant) | pending then
+  if forced_due() then
     for i: pos do
       if i < srt_n then assert fr[srt[i]].s <= now "frame released without the due test not due"; endif;
     endfor;
@@ -737,7 +824,7 @@ end;
 -- A finished run starts again, so that only a stuck state stutters
 rule "restart"
   now - fwd_size >= TEND & op = OpIdle & hst = 0 & pend = 0 & srt_n = 0 & q_count = 0 & !flush & !drain &
-  !turn_pulse & !giant_pulse & !pending & (forall f: fid do !held(f) endforall)
+  !turn_pulse & !giant_pulse & !fwd_pulse & !pending & (forall f: fid do !held(f) endforall)
 ==>
 begin
   now := 0;
@@ -864,25 +951,27 @@ invariant "sorter order"
   endforall;
 
 -- Reached states, printed with their counts
-cover "record live" rec[0].v;
+cover "record live" BACKMAX = 0 | rec[0].v;
 cover "sorter full" srt_n = NSORT;
-cover "walk of a skipped slot" op = OpWalk & walk_left > 0 & !op_flush & dist(cur_slot(), op_slot) >= 2 &
+cover "walk of a skipped slot" FWDMAX = 0 | op = OpWalk & walk_left > 0 & !op_flush & dist(cur_slot(), op_slot) >= 2 &
   dist(cur_slot(), op_slot) < NSLOT;
-cover "lag sweep" flush & !sweep_giant & flush_started;
-cover "giant sweep" flush & sweep_giant & flush_started;
-cover "stale frame ahead of the sweep" flush & (exists f: fid do fr[f].loc = List & stale(f) endexists);
-cover "frame queued in a sweep" flush & q_count > 0;
-cover "two frames queued" q_count = 2;
-cover "queued frame admitted" op = OpAdmit & op_replay & !op_drain;
-cover "queued frame overflows" op = OpFetch;
-cover "new frame waits behind the queue" !flush & q_count > 0 & pend != 0;
-cover "walk from the restart slot" !flush & q_count = 0 & !drain & dist(cur_slot(), load_slot) >= 3 &
+cover "lag sweep" FWDMAX = 0 | flush & !sweep_giant & flush_started;
+cover "giant sweep" FWDMAX = 0 | flush & sweep_giant & flush_started;
+cover "stale frame ahead of the sweep" FWDMAX = 0 | flush & (exists f: fid do fr[f].loc = List & stale(f) endexists);
+cover "frame queued in a sweep" FWDMAX = 0 | flush & q_count > 0;
+cover "two frames queued" FWDMAX = 0 | q_count = 2;
+cover "queued frame admitted" FWDMAX = 0 | op = OpAdmit & op_replay & !op_drain;
+cover "queued frame overflows" FWDMAX = 0 | op = OpFetch;
+cover "new frame waits behind the queue" FWDMAX = 0 | !flush & q_count > 0 & pend != 0;
+cover "walk from the restart slot" FWDMAX = 0 | !flush & q_count = 0 & !drain & dist(cur_slot(), load_slot) >= 3 &
   dist(cur_slot(), load_slot) < NSLOT;
-cover "drain" drain & srt_n > 0;
-cover "turn step waits" pending;
-cover "turn step waits in a sweep" pending & flush;
-cover "two forward steps" fwd_steps = 2;
-cover "loader more than a turn behind after a sweep" SUBANY = 0 |
+cover "drain" FWDMAX = 0 | drain & srt_n > 0;
+cover "turn step waits" FWDMAX = 0 | pending;
+cover "turn step waits in a sweep" FWDMAX = 0 | pending & flush;
+cover "waiting steps reach a turn" DESIGN = 0 | (pending & wait_turn);
+cover "waiting steps reach a second turn" DESIGN = 0 | (pending & closed_turn);
+cover "two forward steps" FWDMAX < 2 | fwd_steps = 2;
+cover "loader more than a turn behind after a sweep" SUBANY = 0 | FWDMAX = 0 |
   (!flush & q_count = 0 & dist((cur_slot() + 1) % ABSMOD, load_slot) > NSLOT);
 cover "two records live" BACKMAX < 2 | rec[1].v;
 cover "floor live" BACKMAX < 3 | floor.v;
