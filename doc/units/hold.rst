@@ -644,10 +644,13 @@ finds its slot passed), stale frames never going ahead of the sweep
 (found as a release out of S order), and stage H left open while a turn
 step waits (found in 6 s as a frame released without the due test before
 it was due). For the checks added with the unit's widths we ran three
-more: the due test half a slot late (found as a due frame left while the unit is idle,
-47,767 states), half a slot early (a frame released before its S, 3,201
-states), and keys modulo 32 half slots, so exact over two turns only (a due
-frame left while the unit is idle after a giant step, 243,509 states).
+more, with the constants of ``hold_pipeline``: the due test half a slot
+late (found as a due frame left while the unit is idle, 3,057 states), half
+a slot early (a frame released before its S, 1,733 states), and keys
+modulo 32 half slots, so exact over two turns only (a due frame left while
+the unit is idle, 50,718 states). A cover that is never reached fails the
+run too, as ``floor live`` did in the records configuration with a late
+tolerance of half a slot.
 
 An earlier copy with two forward steps found a deadlock in a unit that
 marked stale frames with an epoch bit flipped by every turn step. Frame A
