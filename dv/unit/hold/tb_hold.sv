@@ -1415,6 +1415,7 @@ module tb_hold;
       end
       "sub_lag_order": test_sub_lag_order();
       "sub_mixed": test_sub_mixed();
+      "small_step_order": begin `include "dv/unit/hold/small_step_order.svh" end
       default: begin
         $display("ERROR: test expected a known name seen %s", test);
         errors++;
