@@ -647,13 +647,17 @@ pending, egate starts a frame only if it leaves the wire before its gate
 closes under the running list up to the switch instant and under the new
 list after it, and a head frame is counted in R2E_DROP_GATE_WINDOW only if
 neither list has a window long enough for it. For 9 clocks after the
-switch only classes whose gate is open in every entry of the new list may
-start a frame, and the same holds for the list in force for about 85
-clocks after a time step. A change request or
-an entry write to the pending list does not recall a frame that is
-already chosen or on the wire. An entry write to the pending list counts
-as a new request with the same base time, cycle time and length, so the
-switch moves to a cycle start at least 4,096 ns after the write.
+switch a class may start a frame only if the new list opens its gate at
+the cycle start, and the frame must leave before that first window
+closes. For about 85 clocks after a time step only classes whose gate is
+open in every entry of the list in force may start a frame. Egate chooses
+no frame in the cycle of a CHANGE write, of a QBV_ENTRY_CTRL write while
+CHANGE_PENDING is 1, or of ENABLE being set, nor in the four cycles
+after it, so every frame chosen later is judged against the new values. A
+frame already chosen or on the wire is not recalled. An entry write to the
+pending list counts as a new request with the same base time, cycle time
+and length, so the switch moves to a cycle start at least 4,096 ns after
+the write.
 
 Stream tables
 ~~~~~~~~~~~~~

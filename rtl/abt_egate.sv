@@ -65,6 +65,7 @@ module abt_egate
   localparam int unsigned DropSlackNs = 32;
 
   // Gate list
+  logic                            gcl_pause;
   logic                            gcl_settled;
   logic [Classes-1:0]              gcl_gates;
   logic [Classes-1:0][       31:0] gcl_close_rel;
@@ -84,6 +85,7 @@ module abt_egate
       .egate_csr_qbv_switched(egate_csr_qbv_switched),
       .tbase_local_time      (tbase_local_time),
       .tbase_step            (tbase_step),
+      .gcl_pause             (gcl_pause),
       .gcl_settled           (gcl_settled),
       .gcl_gates             (gcl_gates),
       .gcl_close_rel         (gcl_close_rel),
@@ -152,6 +154,7 @@ module abt_egate
       .deq_class             (deq_class),
       .deq_ready             (deq_ready),
       .gcl_gates             (gcl_gates),
+      .gcl_pause             (gcl_pause),
       .gcl_settled           (gcl_settled),
       .gcl_close_rel         (gcl_close_rel),
       .gcl_close_never       (gcl_close_never),

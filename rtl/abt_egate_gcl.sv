@@ -23,6 +23,7 @@ module abt_egate_gcl
     input abt_step_t tbase_step,
 
     // Running list
+    output logic                            gcl_pause,
     output logic                            gcl_settled,
     output logic [Classes-1:0]              gcl_gates,
     output logic [Classes-1:0][       31:0] gcl_close_rel,
@@ -625,15 +626,39 @@ module abt_egate_gcl
     end
   end
 
+  // Selection pause. Close times and longest windows reach the verdict five
+  // clocks after a request, a rewrite, a step or the list being enabled, so
+  // no frame is chosen in that clock or the four after it.
+  logic       pause_start;
+  logic [2:0] pause_q;
+
+  assign pause_start = change || rewrite || step || (csr_qbv_ctl.enable && !enable_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pause_q <= '0;
+    end else if (pause_start) begin
+      pause_q <= 3'd4;
+    end else if (pause_q != '0) begin
+      pause_q <= pause_q - 1'b1;
+    end
+  end
+
+  assign gcl_pause = pause_start || (pause_q != '0);
+
   // With the list off, or none yet, every gate is open for ever. While the
-  // running entry is being found only gates that never close are open.
+  // running entry is being found after a step only gates that never close
+  // are open.
   logic               active;
   logic [Classes-1:0] run_gates;
   logic [Classes-1:0] run_never;
+  logic               opening_q;
+  logic [Classes-1:0] opening_gates;
+  logic               engine_settled;
 
   assign active    = enable_q && oper_valid_q;
   assign run_never = active ? runs_never : '1;
-  assign run_gates = !active ? '1 : catching_q ? runs_never : gates_q;
+  assign run_gates = !active ? '1 : opening_q ? opening_gates : catching_q ? runs_never : gates_q;
 
   // Bound of a pending switch. Until its instant is known we only know that
   // it lies at least the margin after local time when the computation starts.
@@ -684,9 +709,31 @@ module abt_egate_gcl
   end
 
   assign bound_known = switch_known_q && (known_age_q == '1);
-  assign bound_ns    = bound_known ? switch_time_q[31:0] : floor_q;
-  assign bound_apply = enable_q && pending_q && (!bound_known || near_q);
-  assign admin_ready = bound_known && runs_done;
+  assign bound_ns    = (bound_known || opening_q) ? switch_time_q[31:0] : floor_q;
+  assign bound_apply = enable_q && ((pending_q && (!bound_known || near_q)) || opening_q);
+  assign admin_ready = (bound_known && runs_done) || opening_q;
+
+  // Opening of the new list. From the switch until the engine has found the
+  // running entry, every class takes its gate and close from the new list's
+  // first run, W + r, which is exact while local time lies in that run and
+  // too early after it. This lets a head whose window opens at W start in
+  // it. The admin runs stay put until a new request or rewrite, which ends
+  // the opening.
+  for (genvar c = 0; c < Classes; c++) begin : g_opening
+    assign opening_gates[c] = (admin_first[c] != '0);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      opening_q <= 1'b0;
+    end else if (step || change || rewrite) begin
+      opening_q <= 1'b0;
+    end else if (switch_now) begin
+      opening_q <= 1'b1;
+    end else if (engine_settled) begin
+      opening_q <= 1'b0;
+    end
+  end
 
   // Close of each class across the switch: a gate still open at the instant
   // closes where the new list first closes it. The running entry closes a
@@ -701,6 +748,7 @@ module abt_egate_gcl
   logic [Classes-1:0]       old_never_a_q;
   logic [       31:0]       bound_rel_a_q;
   logic                     apply_a_q;
+  logic                     opening_a_q;
   logic [Classes-1:0][31:0] close_out_q;
 
   assign take_entry       = advance && !query_flush;
@@ -726,12 +774,14 @@ module abt_egate_gcl
       old_never_a_q   <= '1;
       bound_rel_a_q   <= '0;
       apply_a_q       <= 1'b0;
+      opening_a_q     <= 1'b0;
       close_out_q     <= '0;
       never_out_q     <= '1;
     end else begin
       elapsed_q       <= tbase_local_time.ns[31:0] - entry_start_next;
       bound_rel_a_q   <= bound_ns - local_q[31:0];
       apply_a_q       <= bound_apply;
+      opening_a_q     <= switch_now || opening_q;
       // The admin runs stay as they are for three clocks after a new pass
       // starts, so they need no copy of their own here
       admin_ready_a_q <= admin_ready;
@@ -742,7 +792,7 @@ module abt_egate_gcl
       end
 
       for (int c = 0; c < Classes; c++) begin
-        if (apply_a_q && open_at_bound[c]) begin
+        if (apply_a_q && (open_at_bound[c] || opening_a_q)) begin
           close_out_q[c] <= bound_rel_a_q + (admin_ready_a_q ? admin_first[c] : 32'd0);
           never_out_q[c] <= new_never_a_q[c];
         end else begin
@@ -786,7 +836,8 @@ module abt_egate_gcl
     end
   end
 
-  assign gcl_settled                         = !catching_q && (catching_d_q == '0);
+  assign engine_settled                      = !catching_q && (catching_d_q == '0);
+  assign gcl_settled                         = engine_settled || opening_q;
   assign gcl_gates                           = run_gates;
   assign gcl_close_rel                       = close_out_q;
   assign gcl_close_never                     = never_out_q;

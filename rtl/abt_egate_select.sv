@@ -27,6 +27,7 @@ module abt_egate_select
     input  logic                                     deq_ready,
 
     input logic [Classes-1:0]              gcl_gates,
+    input logic                            gcl_pause,
     input logic                            gcl_settled,
     input logic [Classes-1:0][       31:0] gcl_close_rel,
     input logic [Classes-1:0]              gcl_close_never,
@@ -154,7 +155,7 @@ module abt_egate_select
         take_class = ClassW'(c);
       end
     end
-    if (req_busy_q || !deq_ready) begin
+    if (req_busy_q || !deq_ready || gcl_pause) begin
       take = 1'b0;
     end
   end

@@ -127,6 +127,15 @@ A time-gated frame committed before S holds the port until S, so the port
 is never idle for a scheduled frame for longer than the lead time plus
 the fetch.
 
+Selection pauses for five clocks when the verdicts go stale. In the clock
+of a change request, of an entry write while a change is pending, of a
+step or of ``enable`` being set, and in the four clocks after it, no frame
+is requested and no head is dropped. Each of these moves the close
+instants or the longest windows, and the new values reach the verdict
+five clocks later. A head that passes stays at its queue head and is
+requested in the first clock after the pause, so the pause costs at most
+five clocks (14 ns).
+
 Guard band
 ^^^^^^^^^^
 
@@ -186,13 +195,22 @@ kept class 2 open for its first 10 us, the close would be W + 10,000 ns,
 13 us away, and the frame would start at once and leave the wire at about
 W + 4,400 ns.
 
-A frame chosen before the request, or before an entry write to the pending
-list, leaves as committed and is not judged again. The new bound reaches
-selection 5 clocks after the clock of ``change_request`` (or of the entry
-write), so this holds for every frame whose bufm request is raised up to
-5 clocks after it. Because the switch lies at least 4,096 ns after the
-request, such a frame can run into a gate that the new list closes only if
-it is longer than 4,936 bytes (3,968 ns on the wire).
+Because selection pauses in the clock of ``change_request`` (or of the
+entry write) and the four clocks after it, every frame whose bufm request
+is raised after that clock is judged against the new bound. A frame whose
+request is raised in that clock or earlier was chosen before the request.
+It leaves as committed and is not judged again. The switch lies at least
+4,096 ns after the request, so such a frame can run into a gate that the
+new list closes only if it is longer than 4,936 bytes (3,968 ns on the
+wire).
+
+For example, a 9,212-byte class 0 frame is requested while the running
+list keeps class 0 open, and a change request follows 2 clocks later with
+a switch at W = T + 4,296 ns to a list that closes class 0 for its first
+2 us. The frame started before the request, so it runs into the closed
+gate for about 3,100 ns. Had the request come 2 clocks before the frame's
+request instead, the frame would have been held and started at about
+W + 2,060 ns.
 
 Gate-window drop
 ^^^^^^^^^^^^^^^^
@@ -207,12 +225,13 @@ it is also longer than the longest run of its class in the new list,
 because it may start after the switch. No head is dropped until the new
 list's run table is ready. The 32 ns (``DropSlackNs``) covers the clocks
 between a gate opening and the first verdict, so any head that is kept
-passes at the start of its longest window. A window that opens at a switch
-instant is the exception. Selection sees the new gates 10 clocks after the
-switch, which itself follows the instant by up to 8 ns, so a head within
-about 4 ns of the limit waits for the next such window. The head is
-requested from bufm with ``discard`` set, and ``egate_csr_drop_valid`` pulses the clock after the
-request is taken. A class whose gate never closes has no limit. The
+passes at the start of its longest window. This includes a window that
+opens at a switch instant. From the switch on, selection takes the gates
+of the new list's first run, so a head whose gate opens at W is requested
+4 clocks after ``egate_csr_qbv_switched`` pulses, and its verdict uses a
+local time at most 12 ns past W. A dropped head is requested from bufm
+with ``discard`` set, and ``egate_csr_drop_valid`` pulses the clock after
+the request is taken. A class whose gate never closes has no limit. The
 longest runs are computed with the run table and replaced at every switch,
 so every head is checked against every new list. With the list disabled,
 or before any list is in force, nothing is dropped. A frame that fits only
@@ -364,13 +383,23 @@ s+8          the entry's gates and close instants are in force
 s+10         selection uses them for classes whose gate can close
 ===========  ==============================================================
 
-In clocks s+1 to s+9 (after a step, from the clock after the step until
-the lookup is done), only classes whose gate is open in every entry of the
-running list (after a switch, the new one) may start a frame, and every
-other class counts as closed.
+In clocks s+1 to s+9 after a switch, selection does not wait for the
+lookup. Every class takes its gate and close instant from the new list's
+first run, which the run table already holds. A class whose gate is open
+at the cycle start is open, and closes at W + r, where r is how long the
+new list keeps it open from the cycle start. Every other class counts as
+closed, even if the new list opens it a few nanoseconds into the cycle.
+W + r is exact while local time lies in that first run and lies in the
+past after it, so the rule can only hold frames back. From s+10 the
+engine's own gates and close instants take over. A new request, an entry
+write to the pending list or a step ends this early.
+
+After a step, from the clock after the step until the lookup is done,
+only classes whose gate is open in every entry of the running list may
+start a frame, and every other class counts as closed.
 Frames already on the wire go on. Because the guard band has judged every
-frame started before the switch against the new list, no frame runs into
-a gate that the new list closes.
+frame requested after the change request against the new list, such a
+frame never runs into a gate that the new list closes.
 
 A switch is taken a few clocks after its instant, or later if the run
 table was still being built. If the position is then a whole cycle or more
@@ -498,6 +527,8 @@ drop candidate and send candidate together             the drop goes first
 entry shorter than 6 clocks                            lengthened, the next entry ends on time
 switch or step between a frame's request and start     the frame leaves as committed, its gate is not checked again
 change request or pending entry write, frame on wire   the frame is not judged against the new list again
+frame request near a change request or rewrite         one requested in that clock or earlier leaves as committed, a later one is judged against the new list
+head eligible within 4 clocks of a request or step     chosen 5 clocks after it, once the verdict is current
 =====================================================  ============================================================
 
 Limits
@@ -560,7 +591,10 @@ byte by byte, with the expected correctionField computed from the local
 time it sampled at the first beat. When a list is in force it checks that
 each frame starts with its gate open and leaves the wire before the close
 (``check_gate``), except a frame requested before a step or within 250
-clocks after it, which leaves as committed. It also checks that no held
+clocks after it, which leaves as committed. The two switch tests keep their own
+reference of the running list up to W and the new list after it, and
+check each frame against it, except one requested in the clock of the
+change request or earlier, which leaves as committed. It also checks that no held
 frame is requested more than 160 ns before its S. A gate monitor compares
 the engine's gates and close instants with the model in every clock once
 the entry is found, except within 30 ns of an entry boundary. The checker
@@ -595,4 +629,6 @@ staging          long queues of mixed lengths on a paced MAC, the 8-beat start r
 lookup           64-entry list: steps of +-100 us into the first, a middle and the last entry, a step whose lookup position equals the end of entry 31, switches into entries 0, 31 and 63 behind entries of interval 0, lookup to settled within 9 clocks
 short            64 entries of 15 ns with 60-byte frames of the two classes they open, requests outside the limits
 switch_guard     a 9,212-byte class 0 frame ready 3 us before a switch to a list that closes class 0 at W, at W + 3 us and at W + 10 us, and a 5,000-byte frame kept for the new list instead of dropped
+switch_request   a 9,212-byte class 0 frame and a change request, or an entry write to the pending list, from 6 clocks before its bufm request to 6 clocks after, with a new list that closes class 0 at W and one that keeps it open, 52 runs
+switch_open      class 2 heads of 6,026 (the longest kept), 6,020, 5,000 and 1,000 bytes whose only window is the first 5 us of the new list, each sent in that first window
 ===============  ==============================================================================================================================================

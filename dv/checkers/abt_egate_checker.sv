@@ -63,7 +63,13 @@ module abt_egate_checker
     input logic [11:0] frame_beats,
     input logic [ 2:0] frame_tail,
     input logic        table_read,
-    input logic        ends_read
+    input logic        ends_read,
+
+    // Events after which the verdicts are stale for five clocks
+    input logic list_change,
+    input logic list_rewrite,
+    input logic time_step,
+    input logic enable_set
 );
 
   logic handshake;
@@ -180,6 +186,12 @@ module abt_egate_checker
   a_table_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(table_read && ends_read));
 
+  // No frame is chosen while the verdicts are stale
+  a_stale_pause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (list_change || list_rewrite || time_step || enable_set) |=>
+        !(egate_bufm_req_valid && !$past(egate_bufm_req_valid)) [*5]);
+
   // Inputs are not held off for long
   a_seq_stall :
   assert property (@(posedge clk) disable iff (!rst_n || !init_done)
@@ -239,6 +251,10 @@ bind abt_egate abt_egate_checker u_abt_egate_checker (
     .frame_beats           (u_tx.wr_frame_q.beats),
     .frame_tail            (u_tx.wr_frame_q.tail),
     .table_read            (u_gcl.engine_read),
-    .ends_read             (u_gcl.ends_read)
+    .ends_read             (u_gcl.ends_read),
+    .list_change           (u_gcl.change),
+    .list_rewrite          (u_gcl.rewrite),
+    .time_step             (tbase_step.valid),
+    .enable_set            (csr_qbv_ctl.enable && !u_gcl.enable_q)
 );
 // verilator lint_on SYNCASYNCNET

@@ -193,6 +193,7 @@ module tb_egate;
     longint       left12_cyc;  // handshake that leaves 12 beats to send
     longint       offer_cyc;  // first cycle its first beat was offered
     longint       req_cyc;  // cycle it was requested from bufm
+    longint       raise_cyc;  // first clock of its request
     abt_time_t    start_local;
     bit           done;
   endclass
@@ -341,6 +342,8 @@ module tb_egate;
   int        bufm_ready_pct = 90;
   int        bufm_lat_min = 2;
   int        requests_seen;
+  bit        req_valid_was = 1'b0;
+  longint    req_raise_cyc = -1;
 
   function automatic abt_beat_t beat_of(frame_c f, int n);
     abt_beat_t b;
@@ -364,8 +367,11 @@ module tb_egate;
       beat_valid  <= 1'b0;
       bufm_state  <= 0;
       bufm_reqs.delete();
+      req_valid_was = 1'b0;
     end else begin
       req_ready <= ($urandom_range(1, 100) <= bufm_ready_pct);
+      if (req_valid && !req_valid_was) req_raise_cyc = cyc;
+      req_valid_was = req_valid && !req_ready;
 
       if (req_valid && req_ready) begin
         if (!cell_owner.exists(int'(req_head))) begin
@@ -392,7 +398,8 @@ module tb_egate;
                        longint'(f.sched.ns - sched_time.ns));
               errors++;
             end
-            f.req_cyc = cyc;
+            f.req_cyc   = cyc;
+            f.raise_cyc = req_raise_cyc;
             bufm_reqs.push_back('{id: f.id, at: cyc});
           end
         end
@@ -527,7 +534,7 @@ module tb_egate;
     model_on = 1'b0;
     if (gate_model != null) model_on = gate_model.active;
     // The step edge moves local time before the engine has seen the step
-    if (rst_n && gate_monitor && model_on && u_dut.u_gcl.gcl_settled && u_dut.u_gcl.active &&
+    if (rst_n && gate_monitor && model_on && u_dut.u_gcl.engine_settled && u_dut.u_gcl.active &&
         cyc > step_cyc + 2) begin
       t      = longint'(local_time.ns);
       cs_new = gate_model.cycle_start(t - 6);
@@ -578,7 +585,7 @@ module tb_egate;
       finds        <= finds + 1;
     end else if (rst_n && find_waiting) begin
       if (u_dut.u_gcl.engine_read && find_index < 0) find_index <= int'(u_dut.u_gcl.found_index);
-      if (u_dut.u_gcl.gcl_settled) begin
+      if (u_dut.u_gcl.engine_settled) begin
         find_settle_cyc <= cyc;
         find_waiting    <= 1'b0;
       end
@@ -601,6 +608,8 @@ module tb_egate;
   int                  sent_order                                                        [$];
   int                  sent_pulses;
   int                  switch_pulses = 0;
+  longint              switch_seen_ns;
+  longint              switch_seen_cyc;
   int                  drop_pulses;
   int                  frames_out;
   int                  release_hist                                                      [int];
@@ -636,7 +645,11 @@ module tb_egate;
 
   always @(posedge clk) begin
     if (rst_n && sent) sent_pulses++;
-    if (rst_n && qbv_switched) switch_pulses++;
+    if (rst_n && qbv_switched) begin
+      switch_pulses++;
+      switch_seen_ns  = longint'(local_time.ns);
+      switch_seen_cyc = cyc;
+    end
     if (rst_n && drop_valid) begin
       drop_pulses++;
       if (drop_reason != DropGateWindow) begin
@@ -935,6 +948,96 @@ module tb_egate;
   task automatic load_list(int n);
     for (int i = 0; i < n; i++) write_entry(i, list_gates[i], 32'(list_iv[i]));
   endtask
+
+
+  // ------------------------------------------------------------------
+  // Timed change. Counted from the clock it is armed, a frame is offered by
+  // seq at clock TimedPushK and egate sees a change request or an entry
+  // write at clock timed_event_k.
+  // ------------------------------------------------------------------
+  localparam int TimedPushK = 400;
+
+  frame_c          timed_frame;
+  bit              timed_rewrite;
+  abt_gate_entry_t timed_entry;
+  longint          timed_base;
+  longint          timed_event_k;
+  longint          timed_k = -1;
+  longint          timed_arm_cyc;
+  longint          timed_event_cyc;
+
+  always @(posedge clk) begin
+    if (timed_k >= 0) begin
+      if (timed_k == 0) begin
+        timed_arm_cyc = cyc;
+        // The pending list of a rewrite, due 4,296 ns after the event clock
+        if (timed_rewrite) begin
+          timed_base = longint'(local_time.ns) + (timed_event_k * 27778) / 10000 + 4296;
+          qbv_ctl.base_time      <= 64'(timed_base);
+          qbv_ctl.cycle_time     <= 32'd20000;
+          qbv_ctl.list_length    <= 7'd3;
+          qbv_ctl.change_request <= 1'b1;
+        end
+      end
+      if (timed_k == 1) qbv_ctl.change_request <= 1'b0;
+      if (timed_k == TimedPushK) seq_queue.push_back(timed_frame.id);
+      if (timed_k == timed_event_k - 1) begin
+        if (timed_rewrite) begin
+          qbv_ctl.entry_write <= 1'b1;
+          qbv_ctl.entry_index <= '0;
+          qbv_ctl.entry       <= timed_entry;
+        end else begin
+          timed_base = longint'(local_time.ns) + 4296;
+          qbv_ctl.base_time      <= 64'(timed_base);
+          qbv_ctl.cycle_time     <= 32'd20000;
+          qbv_ctl.list_length    <= 7'd3;
+          qbv_ctl.change_request <= 1'b1;
+        end
+      end
+      if (timed_k == timed_event_k) begin
+        qbv_ctl.entry_write    <= 1'b0;
+        qbv_ctl.change_request <= 1'b0;
+        timed_event_cyc = cyc;
+      end
+      timed_k++;
+      if (timed_k > TimedPushK + 200 && timed_k > timed_event_k) timed_k = -1;
+    end
+  end
+
+  // Close of class c for a frame starting at t, with list a in force before
+  // w and list b from w on
+  function automatic longint close_across(gate_model_c a, gate_model_c b, longint w, longint t,
+                                          int c);
+    longint close;
+    if (t >= w) return b.close_after(t, c);
+    close = a.close_after(t, c);
+    if (close >= 0 && close < w) return close;
+    return b.close_after(w, c);
+  endfunction
+
+  // Open at its start and off the wire before its gate closes, under list a
+  // before w and list b after it
+  function automatic void check_across(frame_c f, gate_model_c a, gate_model_c b, longint w,
+                                       string what);
+    longint       t = longint'(f.start_local.ns);
+    int           c = int'(f.desc.tclass);
+    bit     [7:0] open_now;
+    longint       close;
+    open_now = (t < w) ? a.gates_at(t) : b.gates_at(t);
+    if (!open_now[c]) begin
+      $display("ERROR: %s: frame %0d class %0d gate at start %0d ns from W expected open seen closed",
+               what, f.id, c, t - w);
+      errors++;
+      return;
+    end
+    close = close_across(a, b, w, t, c);
+    if (close >= 0 && 5 * longint'(f.start_local.frac) + 4 * 65536 * longint'(f.bytes.size() + 24) >
+        5 * 65536 * (close - t)) begin
+      $display("ERROR: %s: frame %0d class %0d end expected by %0d ns from W seen %0d", what, f.id,
+               c, close - w, t + (4 * (f.bytes.size() + 24) + 4) / 5 - w);
+      errors++;
+    end
+  endfunction
 
   // ------------------------------------------------------------------
   // Helpers
@@ -1445,9 +1548,9 @@ module tb_egate;
         wait_cycles($urandom_range(10, 60));
         do_step(-size / 3);
       end
-      while (!u_dut.u_gcl.gcl_settled && cyc < t0 + 2000) @(posedge clk);
+      while (!u_dut.u_gcl.engine_settled && cyc < t0 + 2000) @(posedge clk);
       $display("step %0d: realigned in %0d cycles", k, cyc - t0);
-      if (!u_dut.u_gcl.gcl_settled) begin
+      if (!u_dut.u_gcl.engine_settled) begin
         $display("ERROR: realignment within 2000 cycles expected seen none");
         errors++;
       end
@@ -2055,6 +2158,240 @@ module tb_egate;
     end
   endtask
 
+  // Load a list into the admin bank and switch to it about 4.4 us later
+  task automatic switch_to(int n, bit [7:0] g[64], longint iv[64]);
+    longint t_req;
+    longint base;
+    longint sw;
+    list_gates = g;
+    list_iv    = iv;
+    load_list(n);
+    base = longint'(local_time.ns) + 4400;
+    change_request(base, 20000, n, t_req);
+    sw = expected_switch(base, 20000, t_req);
+    await_switch(sw, 10000);
+    gate_model.load(sw, 20000, n, g, iv);
+  endtask
+
+  // A 9,212-byte class 0 frame (7,389 ns on the wire) meets a change
+  // request or an entry write to the pending list, from 6 clocks before
+  // its bufm request to 6 clocks after. The running list keeps class 0
+  // open, and the switch is 4,296 ns after the event. The new list closes
+  // class 0 for its first 2 us (or 12 us after a rewrite), or keeps it
+  // open for 10 us. A frame requested in the clock of the event or earlier
+  // leaves as committed. Every later one must fit the running list up to W
+  // and the new list after it, and none is chosen in the event's clock or
+  // the four after it.
+  task automatic test_switch_request();
+    bit          [7:0] a_gates      [64];
+    longint            a_iv         [64];
+    bit          [7:0] b_gates      [2][64];
+    longint            b_iv         [2][64];
+    gate_model_c       old_list;
+    gate_model_c       new_list;
+    gate_model_c       pending_list;
+    longint            lag;
+    longint            w;
+    int                switches;
+    int                committed = 0;
+    int                judged = 0;
+    int                overran = 0;
+    eth_duty         = 45;
+    eth_paced        = 1;
+    gate_model       = new();
+    gate_check_after = 64'h7FFF_FFFF_FFFF_FFFF;
+    qbv_ctl.enable <= 1'b1;
+
+    a_gates[0] = 8'hFF;
+    a_iv[0]    = 20000;
+    old_list   = new();
+    old_list.load(0, 20000, 1, a_gates, a_iv);
+
+    for (int kind = 0; kind < 2; kind++) begin
+      for (int closing = 0; closing < 2; closing++) begin
+        // b[0] is the list before the event (pending for a rewrite), b[1] after it
+        b_gates[1][0] = 8'hFF;
+        b_iv[1][0]    = 10000;
+        b_gates[1][1] = 8'hFE;
+        b_iv[1][1]    = 2000;
+        b_gates[1][2] = 8'hFF;
+        b_iv[1][2]    = 8000;
+        b_gates[0]    = b_gates[1];
+        b_iv[0]       = b_iv[1];
+        if (kind == 0 && closing == 1) begin
+          b_gates[1][0] = 8'hFE;
+          b_iv[1][0]    = 2000;
+          b_gates[1][1] = 8'hFF;
+          b_iv[1][1]    = 10000;
+          b_gates[1][2] = 8'hFE;
+          b_iv[1][2]    = 8000;
+        end else if (kind == 1) begin
+          b_gates[1][0] = closing ? 8'hFE : 8'hFD;
+        end
+
+        // d = 99 is the calibration run without an event
+        for (int d = 99; d >= -6; d = (d == 99) ? 6 : d - 1) begin
+          frame_c f;
+          switch_to(1, a_gates, a_iv);
+          wait_cycles(200);
+          list_gates = b_gates[kind == 1 ? 0 : 1];
+          list_iv    = b_iv[kind == 1 ? 0 : 1];
+          load_list(3);
+          switches      = switch_pulses;
+          f             = make_frame(9212, 0, 0, 0);
+          timed_frame   = f;
+          timed_rewrite = (kind == 1);
+          timed_entry.gates    = b_gates[1][0];
+          timed_entry.interval = 32'(b_iv[1][0]);
+          timed_event_k = (d == 99) ? -10 : lag + d;
+          timed_event_cyc = -1;
+          @(posedge clk);
+          timed_k = 0;
+
+          // Without an event only a rewrite run has a switch
+          if (d != 99 || kind == 1) begin
+            repeat (10000) if (switch_pulses == switches) @(posedge clk);
+            gate_model.load(timed_base, 20000, 3, b_gates[d == 99 ? 0 : 1],
+                            b_iv[d == 99 ? 0 : 1]);
+          end
+          wait_drained(40000);
+          if (d == 99) begin
+            lag = f.raise_cyc - timed_arm_cyc;
+            $display("%s, %s: request %0d clocks after arming", kind ? "rewrite" : "change",
+                     closing ? "closing" : "open", lag);
+            wait_cycles(3000);
+            continue;
+          end
+
+          // Switch instant of the event's request
+          w = timed_base;
+          if (switch_seen_ns < w || switch_seen_ns > w + 14) begin
+            $display("ERROR: switch instant expected %0d seen %0d", w, switch_seen_ns);
+            errors++;
+          end
+          new_list = new();
+          new_list.load(w, 20000, 3, b_gates[1], b_iv[1]);
+          pending_list = new();
+          pending_list.load(w, 20000, 3, b_gates[0], b_iv[0]);
+
+          if (d >= 0 && f.raise_cyc - timed_arm_cyc != lag) begin
+            $display("ERROR: stimulus: request expected %0d clocks after arming seen %0d", lag,
+                     f.raise_cyc - timed_arm_cyc);
+            errors++;
+          end
+          if (f.raise_cyc <= timed_event_cyc) begin
+            // Judged before the event, so it fits what was known then
+            committed++;
+            if (kind == 1) check_across(f, old_list, pending_list, w, "committed");
+            begin
+              longint close;
+              close = close_across(old_list, new_list, w, longint'(f.start_local.ns), 0);
+              if (close >= 0 && close < longint'(f.start_local.ns) + 7389) overran++;
+            end
+          end else begin
+            judged++;
+            if (f.raise_cyc <= timed_event_cyc + 5) begin
+              $display("ERROR: frame %0d request expected at least 6 clocks after the event seen %0d",
+                       f.id, f.raise_cyc - timed_event_cyc);
+              errors++;
+            end
+            check_across(f, old_list, new_list, w, "judged");
+            if (!closing && longint'(f.start_local.ns) >= w) begin
+              $display("ERROR: frame %0d start expected before W seen %0d ns after", f.id,
+                       longint'(f.start_local.ns) - w);
+              errors++;
+            end
+          end
+          $display("%s, %s, event %0d clocks after the planned request (%0d after the request): start %0d ns from W, %s",
+                   kind ? "rewrite" : "change", closing ? "closing" : "open", d,
+                   timed_event_cyc - f.raise_cyc, longint'(f.start_local.ns) - w,
+                   (f.raise_cyc <= timed_event_cyc) ? "left as committed" : "judged");
+          wait_cycles(100);
+        end
+      end
+    end
+    $display("%0d frames left as committed (%0d ran into a gate the new list closes), %0d judged",
+             committed, overran, judged);
+    if (committed != 28 || judged != 24) begin
+      $display("ERROR: committed and judged frames expected 28 and 24 seen %0d and %0d",
+               committed, judged);
+      errors++;
+    end
+    if (drop_pulses != 0) begin
+      $display("ERROR: drops expected 0 seen %0d", drop_pulses);
+      errors++;
+    end
+  endtask
+
+  // A class 2 head whose only window is the first 5 us of the new list's
+  // cycle starts in that window. The longest frame kept for it needs
+  // 4,968 ns with the start allowance, 32 ns short of the window.
+  task automatic test_switch_open();
+    bit          [7:0] a_gates [64];
+    longint            a_iv    [64];
+    bit          [7:0] b_gates [64];
+    longint            b_iv    [64];
+    gate_model_c       old_list;
+    gate_model_c       new_list;
+    int                lens    [4] = '{6026, 6020, 5000, 1000};
+    longint            t_req;
+    longint            base;
+    longint            w;
+    eth_duty         = 45;
+    eth_paced        = 1;
+    gate_model       = new();
+    gate_check_after = 64'h7FFF_FFFF_FFFF_FFFF;
+    qbv_ctl.enable <= 1'b1;
+
+    a_gates[0] = 8'hFB;
+    a_iv[0]    = 20000;
+    b_gates[0] = 8'hFF;
+    b_iv[0]    = 5000;
+    b_gates[1] = 8'hFB;
+    b_iv[1]    = 15000;
+    old_list   = new();
+    old_list.load(0, 20000, 1, a_gates, a_iv);
+
+    foreach (lens[i]) begin
+      frame_c f;
+      switch_to(1, a_gates, a_iv);
+      list_gates = b_gates;
+      list_iv    = b_iv;
+      load_list(2);
+      base = longint'(local_time.ns) + 8000;
+      change_request(base, 20000, 2, t_req);
+      w = expected_switch(base, 20000, t_req);
+      wait_cycles(400);
+      f = make_frame(lens[i], 2, 0, 0);
+      send_seq(f);
+      await_switch(w, 10000);
+      gate_model.load(w, 20000, 2, b_gates, b_iv);
+      new_list = new();
+      new_list.load(w, 20000, 2, b_gates, b_iv);
+      wait_drained(40000);
+      if (!f.done) continue;
+      check_across(f, old_list, new_list, w, "first window");
+      $display("%0d bytes: requested %0d clocks after the switch pulse, start %0d ns after W, %0d ns to spare",
+               lens[i], f.raise_cyc - switch_seen_cyc, longint'(f.start_local.ns) - w,
+               w + 5000 - longint'(f.start_local.ns) - (4 * (lens[i] + 24) + 4) / 5);
+      if (f.raise_cyc > switch_seen_cyc + 4) begin
+        $display("ERROR: %0d-byte class 2 frame request expected at most 4 clocks after the switch pulse seen %0d",
+                 lens[i], f.raise_cyc - switch_seen_cyc);
+        errors++;
+      end
+      if (longint'(f.start_local.ns) < w || longint'(f.start_local.ns) >= w + 5000) begin
+        $display("ERROR: %0d-byte class 2 frame start expected in [W, W + 5000) seen %0d ns from W",
+                 lens[i], longint'(f.start_local.ns) - w);
+        errors++;
+      end
+      wait_cycles(100);
+    end
+    if (drop_pulses != 0) begin
+      $display("ERROR: drops expected 0 seen %0d", drop_pulses);
+      errors++;
+    end
+  endtask
+
   // Start-up: the closing beat, then ordinary frames
   task automatic test_startup();
     eth_duty = 70;
@@ -2105,6 +2442,8 @@ module tb_egate;
       "lookup":       test_lookup();
       "short":        test_short();
       "switch_guard": test_switch_guard();
+      "switch_request": test_switch_request();
+      "switch_open":  test_switch_open();
       default: begin
         $display("ERROR: test name expected a known test seen %s", test_name);
         errors++;
