@@ -55,19 +55,16 @@ module abt_egate_select
   logic [31:0] local_q;
   logic [31:0] local_d_q;
   logic [31:0] drift_q;
-  logic [31:0] sched_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       local_q   <= '0;
       local_d_q <= '0;
       drift_q   <= '0;
-      sched_q   <= '0;
     end else begin
       local_q   <= tbase_local_time.ns[31:0];
       local_d_q <= local_q;
       drift_q   <= tbase_local_time.ns[31:0] - local_d_q;
-      sched_q   <= tbase_sched_time.ns[31:0];
     end
   end
 
@@ -103,8 +100,10 @@ module abt_egate_select
           age_q[c] <= age_q[c] + 1'b1;
         end
 
+        // Time left and time ahead are taken against the same clock, so
+        // that S + need may reach the close exactly
         left_q[c]  <= gcl_close_rel[c] - drift_q;
-        ahead_q[c] <= head_entry[c].sched_ns - sched_q;
+        ahead_q[c] <= head_entry[c].sched_ns - tbase_sched_time.ns[31:0];
 
         // Once due soon a head stays so, which keeps a long wait wrap-safe
         if (!head_new[c] && head_valid[c] && (age_q[c] != '0) &&

@@ -153,7 +153,12 @@ which is exact for every frame length the block accepts. A head passes when
 
    need + max(0, S - schedule time) <= close - local time
 
-where the S term applies to time-gated heads only. The allowance covers a
+where the S term applies to time-gated heads only. Selection takes
+schedule time and local time from the same clock, in whole nanoseconds,
+so with the schedule offset at 0 a held frame passes exactly when
+S + need <= close. For example, a held 60-byte frame (need 195 ns) due at
+S = close - 195 ns starts 1 clock after S, and one due 1 ns later waits
+for the next window. The allowance covers a
 MAC that takes a beat at least every 2.3 clocks (10 Gb/s). A slower MAC
 can push a frame past the close by the extra time it takes for the last
 beats of the frame before.
@@ -630,5 +635,6 @@ lookup           64-entry list: steps of +-100 us into the first, a middle and t
 short            64 entries of 15 ns with 60-byte frames of the two classes they open, requests outside the limits
 switch_guard     a 9,212-byte class 0 frame ready 3 us before a switch to a list that closes class 0 at W, at W + 3 us and at W + 10 us, and a 5,000-byte frame kept for the new list instead of dropped
 switch_request   a 9,212-byte class 0 frame and a change request, or an entry write to the pending list, from 6 clocks before its bufm request to 6 clocks after, with a new list that closes class 0 at W and one that keeps it open, 52 runs
+guard_edge       held frames of 60, 1,514, 4,937 and 9,212 bytes whose S + need lies 3 or 1 ns before, at, or 1 or 3 ns after the close of their window
 switch_open      class 2 heads of 6,026 (the longest kept), 6,020, 5,000 and 1,000 bytes whose only window is the first 5 us of the new list, each sent in that first window
 ===============  ==============================================================================================================================================

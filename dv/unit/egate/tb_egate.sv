@@ -2392,6 +2392,61 @@ module tb_egate;
     end
   endtask
 
+  // Held frames on an idle port whose S + need lies a few ns before, at or
+  // after the close of their window. Class 4 is open for the first 10 us of
+  // a 20 us cycle. A frame that fits starts 1 or 2 clocks after S, and one
+  // that does not waits for the next window.
+  task automatic test_guard_edge();
+    int     lens   [4] = '{60, 1514, 4937, 9212};
+    int     offsets[5] = '{-3, -1, 0, 1, 3};
+    longint t_req;
+    longint sw;
+    longint base;
+    eth_duty         = 45;
+    eth_paced        = 1;
+    gate_model       = new();
+    gate_check_after = 0;
+    qbv_ctl.enable <= 1'b1;
+
+    list_gates[0] = 8'h10;
+    list_iv[0]    = 10000;
+    list_gates[1] = 8'hEF;
+    list_iv[1]    = 10000;
+    load_list(2);
+    base = longint'(local_time.ns) + 5000;
+    change_request(base, 20000, 2, t_req);
+    sw = expected_switch(base, 20000, t_req);
+    await_switch(sw, 20000);
+    gate_model.load(sw, 20000, 2, list_gates, list_iv);
+
+    foreach (lens[i]) begin
+      foreach (offsets[j]) begin
+        frame_c f;
+        longint close;
+        longint need;
+        close = gate_model.cycle_start(longint'(local_time.ns)) + 40000 + 10000;
+        need  = (4 * (lens[i] + 24) + 4) / 5 + 128;
+        f     = make_frame(lens[i], 4, 0, 0);
+        send_hold(f, 64'(close - need + offsets[j]), 1000);
+        f.sched.frac = '0;
+        wait_drained(100000);
+        if (!f.done) continue;
+        $display("%0d bytes, S + need %0d ns from the close: start %0d clocks after S", lens[i],
+                 offsets[j], f.start_cyc - f.due_cyc);
+        if (offsets[j] <= 0 && f.start_cyc - f.due_cyc > 2) begin
+          $display("ERROR: %0d-byte frame with S + need %0d ns from the close start expected within 2 clocks of S seen %0d",
+                   lens[i], offsets[j], f.start_cyc - f.due_cyc);
+          errors++;
+        end
+        if (offsets[j] > 0 && longint'(f.start_local.ns) < close + 10000) begin
+          $display("ERROR: %0d-byte frame with S + need %0d ns after the close start expected in the next window seen %0d ns after the close",
+                   lens[i], offsets[j], longint'(f.start_local.ns) - close);
+          errors++;
+        end
+      end
+    end
+  endtask
+
   // Start-up: the closing beat, then ordinary frames
   task automatic test_startup();
     eth_duty = 70;
@@ -2444,6 +2499,7 @@ module tb_egate;
       "switch_guard": test_switch_guard();
       "switch_request": test_switch_request();
       "switch_open":  test_switch_open();
+      "guard_edge":   test_guard_edge();
       default: begin
         $display("ERROR: test name expected a known test seen %s", test_name);
         errors++;
