@@ -156,8 +156,8 @@ which is exact for every frame length the block accepts. A head passes when
 where the S term applies to time-gated heads only. Selection takes
 schedule time and local time from the same clock, in whole nanoseconds,
 so with the schedule offset at 0 a held frame passes exactly when
-S + need <= close. For example, a held 60-byte frame (need 195 ns) due at
-S = close - 195 ns starts 1 clock after S, and one due 1 ns later waits
+S + need <= close. For example, a held 60-byte frame (need 196 ns) due at
+S = close - 196 ns starts 1 clock after S, and one due 1 ns later waits
 for the next window. The allowance covers a
 MAC that takes a beat at least every 2.3 clocks (10 Gb/s). A slower MAC
 can push a frame past the close by the extra time it takes for the last
