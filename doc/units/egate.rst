@@ -153,15 +153,14 @@ which is exact for every frame length the block accepts. A head passes when
 
    need + max(0, S - schedule time) <= close - local time
 
-where the S term applies to time-gated heads only. Selection takes
-schedule time and local time from the same clock, in whole nanoseconds,
-so with the schedule offset at 0 a held frame passes exactly when
-S + need <= close. For example, a held 60-byte frame (need 196 ns) due at
-S = close - 196 ns starts 1 clock after S, and one due 1 ns later waits
-for the next window. The allowance covers a
-MAC that takes a beat at least every 2.3 clocks (10 Gb/s). A slower MAC
-can push a frame past the close by the extra time it takes for the last
-beats of the frame before.
+where the S term applies to time-gated heads only. Selection takes schedule
+time and local time from the same clock, in whole nanoseconds, so with the
+schedule offset at 0 a held frame passes exactly when S + need <= close.
+For example, a held 60-byte frame (need 196 ns) due at S = close - 196 ns
+starts 1 clock after S, and one due 1 ns later waits for the next window.
+The allowance covers a MAC that takes a beat at least every 2.3 clocks
+(10 Gb/s). A slower MAC can push a frame past the close by the extra time it
+takes for the last beats of the frame before.
 
 The close instant of each class comes from a run table. For every entry
 of the list and every class the table gives how long the gate stays open
@@ -591,22 +590,24 @@ Verification
 ^^^^^^^^^^^^
 
 The testbench (``dv/unit/egate``) contains behavioural models of bufm's
-reader port, seq, hold, the time base and the MAC, and an independent
-model of the gate list written from this section. It checks every frame
-byte by byte, with the expected correctionField computed from the local
-time it sampled at the first beat. When a list is in force it checks that
-each frame starts with its gate open and leaves the wire before the close
+reader port, seq, hold, the time base and the MAC, and an independent model
+of the gate list written from this section. It checks every frame byte by
+byte, with the expected correctionField computed from the local time it
+sampled at the first beat. When a list is in force it checks that each
+frame starts with its gate open and leaves the wire before the close
 (``check_gate``), except a frame requested before a step or within 250
-clocks after it, which leaves as committed. The two switch tests keep their own
-reference of the running list up to W and the new list after it, and
-check each frame against it, except one requested in the clock of the
-change request or earlier, which leaves as committed. It also checks that no held
+clocks after it, which leaves as committed. It also checks that no held
 frame is requested more than 160 ns before its S. A gate monitor compares
 the engine's gates and close instants with the model in every clock once
 the entry is found, except within 30 ns of an entry boundary. The checker
 module adds the handshake, no-gap and lookup assertions, and checks that
-every beat from bufm matches its frame's length and that the engine and
-the lookup never read the table RAM in the same clock.
+every beat from bufm matches its frame's length and that the engine and the
+lookup never read the table RAM in the same clock. It also asserts that no
+bufm request is raised in the five clocks after a change request, a pending
+entry write, a step or ``enable`` being set. The switch tests keep their
+own reference of the running list up to W and the new list after it, and
+check each frame against it, except one requested in the clock of the
+change request or earlier, which leaves as committed.
 
 The tests that check gates use a MAC model paced like a 10 Gb/s MAC, a
 beat every 2.3 clocks on average and 6 idle clocks after each frame,
