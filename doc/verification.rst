@@ -122,9 +122,10 @@ gets the fates of both sides. Where they differ the frame may be sent or
 dropped, and where both sides drop it the counter may be either one. Hold
 may also keep seq_hold low after a step: during the walk after a step that
 leaves the loader about a turn behind (3 cycles a skipped slot, plus 3,000
-cycles for the frames), and after a step of a turn or more that comes
-during a walk, a sweep or its queue (18,000 cycles, two sweeps with their
-queues). Once bufm's commit FIFO is full it drops frames as no buffer, so
+cycles for the frames), where a step during a walk adds the slots still to
+be walked, and after a step of a turn or more that comes during a walk, a
+sweep or its queue, or a smaller one during a sweep or its queue (18,000
+cycles, two sweeps with their queues). Once bufm's commit FIFO is full it drops frames as no buffer, so
 a held frame that arrives in such a window may be refused, and its policies
 are judged at both ends of the window.
 
@@ -391,6 +392,29 @@ Tests
        shorter than MAX_HOLD) and a nanosecond to each side. T0 and T1 are
        predicted from ``time_o`` and checked after the step.
      - step latency, edge frames
+   * - steps_random
+     - Twenty seeded bursts of one to four forward steps (100 us, or 1 to
+       100 us for one in five), down to three cycles apart, and backward
+       steps of 100 us or less at this block alone, written with arrivals
+       paused and sometimes followed closely by forward steps. Trim changes
+       of up to 25 ppm and slews of up to 30 ns come between the bursts.
+       Held frames of four streams arrive throughout. The step checks
+       below apply, every step must show at ``time_o`` with the size
+       written, and two offset records must be live at once by the model.
+     - steps written, steps three cycles apart, records live, frames
+       passed over
+   * - steps_sub_turn
+     - Six episodes of two to five forward steps of 0.3 to 0.95 turns, up
+       to 3,000 cycles apart. Every second episode starts with a step of
+       1.2 to 3 turns and puts the others in its sweep. A backward step of
+       100 us comes before some episodes, so records are live across them.
+     - as steps_random
+   * - hop_steps_random, hop_steps_sub_turn
+     - The same steps, trims and slews at B while A sends 1 Gb/s of
+       scheduled traffic of 16 streams through the modem. Forward steps
+       are taken by both ends or by B alone, and backward steps by B alone
+       with the modem paused.
+     - as steps_random
 
 The CI list is ``dv/top/tests.list``. ``dv/top/long/tests.list`` holds the
 longer runs of the line-rate tests and of hop_sched_reserve.

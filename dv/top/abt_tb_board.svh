@@ -537,24 +537,37 @@ class abt_r2e_board;
 
   // How long hold may keep seq_hold low for a frame arriving now. During the walk after a
   // step that leaves the loader up to a turn behind, a frame a turn or more ahead of the
-  // loader waits for the walk (3 cycles a slot plus frames). After a step of a turn or more
-  // during a walk, or during a sweep or its queue, frames wait until that queue has been
-  // admitted and the next sweep is under way.
+  // loader waits for the walk (3 cycles a slot plus frames). Steps that come while a walk is
+  // under way add to the loader's lag. After a step of a turn or more during a walk, or
+  // after any forward step during a sweep or its queue, frames wait until that queue has
+  // been admitted and the loader has caught up.
   function longint hold_stall_ns(abt_expect e);
     longint unsigned stall_end;
     longint unsigned busy_end;
+    longint unsigned sweep_end;
+    longint unsigned walk_done;
     stall_end = 0;
     busy_end = 0;
+    sweep_end = 0;
+    walk_done = 0;
     foreach (tmon.jump_cycle[i]) begin
       longint size_ns;
+      longint lag_ns;
+      longint unsigned at;
       longint unsigned walk_end;
-      if (tmon.jump_cycle[i] > e.commit_cycle) break;
+      at = tmon.jump_cycle[i];
+      if (at > e.commit_cycle) break;
       size_ns = abt_time_diff_ns(tmon.jump_to[i], tmon.jump_from[i]);
-      if (size_ns >= TurnNs && tmon.jump_cycle[i] <= busy_end && tmon.jump_cycle[i] + 2 * sweep_cycles > stall_end)
-        stall_end = tmon.jump_cycle[i] + 2 * sweep_cycles;
-      if (size_ns > TurnNs && tmon.jump_cycle[i] + sweep_cycles > busy_end) busy_end = tmon.jump_cycle[i] + sweep_cycles;
-      if (size_ns <= TurnNs + longint'(SlotNs) && size_ns + longint'(cfg.max_hold) >= TurnNs) begin
-        walk_end = tmon.jump_cycle[i] + 3 * longint'(size_ns / SlotNs) + 3_000;
+      lag_ns = size_ns;
+      if (walk_done > at) lag_ns += longint'(walk_done - at) / 3 * longint'(SlotNs);
+      if (size_ns >= TurnNs && at <= busy_end && at + 2 * sweep_cycles > stall_end) stall_end = at + 2 * sweep_cycles;
+      if (size_ns < TurnNs && at <= sweep_end && at + 2 * sweep_cycles > stall_end) stall_end = at + 2 * sweep_cycles;
+      if (size_ns > TurnNs || lag_ns > TurnNs + longint'(SlotNs)) begin
+        if (at + sweep_cycles > busy_end) busy_end = at + sweep_cycles;
+        if (at + sweep_cycles > sweep_end) sweep_end = at + sweep_cycles;
+      end else walk_done = at + 3 * longint'(lag_ns / SlotNs);
+      if (lag_ns <= TurnNs + longint'(SlotNs) && lag_ns + longint'(cfg.max_hold) >= TurnNs) begin
+        walk_end = at + 3 * longint'(lag_ns / SlotNs) + 3_000;
         if (walk_end > stall_end) stall_end = walk_end;
         if (walk_end > busy_end) busy_end = walk_end;
       end

@@ -337,6 +337,10 @@ class abt_tests;
       "steps_close_pair": test_steps_close_pair();
       "steps_mixed": test_steps_mixed();
       "steps_edge": test_steps_edge();
+      "steps_random": test_steps_random();
+      "steps_sub_turn": test_steps_sub_turn();
+      "hop_steps_random": test_hop_steps(0);
+      "hop_steps_sub_turn": test_hop_steps(1);
       default: abt_log::error("plusarg +test", "a known test name", name == "" ? "none" : name);
     endcase
     finish();
@@ -370,6 +374,9 @@ class abt_tests;
   extern task test_steps_close_pair();
   extern task test_steps_mixed();
   extern task test_steps_edge();
+  extern task test_steps_random();
+  extern task test_steps_sub_turn();
+  extern task test_hop_steps(bit sub_turn);
   extern task test_hop_sched_bunch();
   extern task test_seq_timeout_load();
   extern function abt_frame numbered_frame(int index, bit [15:0] number);
@@ -380,3 +387,5 @@ class abt_tests;
   extern task silence_over_load(int streams[$], longint jump_ns, string what);
   `include "abt_tb_tests_gates.svh"
 endclass
+
+`include "abt_tb_tests_steps2.svh"
