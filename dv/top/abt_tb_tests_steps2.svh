@@ -53,6 +53,7 @@ class abt_time_driver;
   longint drift_ns;
   longint drift_min_ns;
   longint drift_max_ns;
+  int burst_most = 4;
 
   bit staged_known[string];
   bit [31:0] staged_low[string];
@@ -247,20 +248,27 @@ class abt_time_driver;
     quiet_end();
   endtask
 
-  // One to four forward steps of up to 100 us, or one backward step, then a pause long
-  // enough for the walk after the burst
+  // Up to burst_most forward steps of up to 100 us, or one or two backward steps, then a
+  // pause long enough for the walk after the burst
   task random_burst();
     longint size;
     trim_or_slew();
     size = step_size();
     if (rng.below(100) < 35 && drift_ns - size >= drift_min_ns) begin
       backward_burst(size);
+
+      // a second one while the first record is live
+      size = step_size();
+      if (rng.below(10) < 6 && drift_ns - size >= drift_min_ns) begin
+        tests.wait_ns(15_000 + rng.below(25_000));
+        backward_burst(size);
+      end
     end else begin
       longint sizes[$];
       int gaps[$];
       bit alone[$];
       planned_ns = drift_ns;
-      for (int i = rng.range(1, 4); i > 0; i--) begin
+      for (int i = rng.range(1, burst_most); i > 0; i--) begin
         sizes.push_back(sizes.size() == 0 ? size : rng.below(2) ? sizes[$] : step_size());
         gaps.push_back(spacing());
         alone.push_back(can_go_alone(sizes[$]));
@@ -410,7 +418,8 @@ task abt_tests::test_steps_sub_turn();
 endtask
 
 // Use case 4 across the hop: the steps, trims and slews of steps_random, or the sub-turn
-// episodes of steps_sub_turn, at the receiving end B while A sends scheduled traffic
+// episodes of steps_sub_turn, at the receiving end B while A sends 2 Gb/s of scheduled
+// traffic. Forward steps are common to both ends or taken by B alone.
 task abt_tests::test_hop_steps(bit sub_turn);
   abt_block_env receiver;
   abt_time_driver driver;
@@ -419,25 +428,30 @@ task abt_tests::test_hop_steps(bit sub_turn);
   bit sending;
   receiver = envs[1];
   modems[0].burst_per_million = 100_000;
+  modems[0].delay_max_ns = 100_000;
   hop_setup(16);
   receiver.r2e.step_checks = 1;
   receiver.apb.write(RegTbaseSlewRate, 32'h1_0000);
 
+  // Frames in the modem lose the hold that a common forward step passes, so bursts are
+  // short. B may run up to 200 us behind A, which holds frames 200 us longer.
+  receiver.write(RegBridgeDelay, 230_000);
   rounds = 8;
   void'($value$plusargs("rounds=%d", rounds));
   driver = new(this, receiver);
   driver.modem = modems[0];
   driver.partner = envs[0];
-  driver.drift_min_ns = -100_000;
+  driver.drift_min_ns = -200_000;
   driver.drift_max_ns = 50_000;
+  driver.burst_most = 2;
   sending = 1;
   fork
     begin
-      offer_load(0, frames, 16, 1_000, 0);
+      offer_load(0, frames, 16, 2_000, 0);
       sending = 0;
     end
     begin
-      wait_ns(300_000);
+      wait_ns(150_000);
       for (round = 0; round < rounds && sending; round++) begin
         if (sub_turn) begin
           if (rng.below(2) && driver.drift_ns - 100_000 >= driver.drift_min_ns) begin
