@@ -448,7 +448,9 @@ top level by these tests:
    * - 4
      - order kept, and no frame held beyond MAX_HOLD plus one slot, with
        trim and 100 us steps while frames are held
-     - hop_time_changes, corner_backward_step, held_floor_record
+     - hop_time_changes, corner_backward_step, held_floor_record,
+       steps_random, hop_steps_random, steps_sub_turn (known),
+       hop_steps_sub_turn (known)
    * - 5
      - every Sync correctionField equal to the model's residence time
      - hop_gptp and gptp, both also decoded by tshark

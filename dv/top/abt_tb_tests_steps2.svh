@@ -248,6 +248,13 @@ class abt_time_driver;
     quiet_end();
   endtask
 
+  // Two backward steps of 100 us with traffic between them, so that both records are live
+  task backward_pair();
+    backward_burst(100_000);
+    tests.wait_ns(15_000 + rng.below(25_000));
+    if (drift_ns - 100_000 >= drift_min_ns) backward_burst(100_000);
+  endtask
+
   // Up to burst_most forward steps of up to 100 us, or one or two backward steps, then a
   // pause long enough for the walk after the burst
   task random_burst();
@@ -418,24 +425,36 @@ task abt_tests::test_steps_sub_turn();
 endtask
 
 // Use case 4 across the hop: the steps, trims and slews of steps_random, or the sub-turn
-// episodes of steps_sub_turn, at the receiving end B while A sends 2 Gb/s of scheduled
-// traffic. Forward steps are common to both ends or taken by B alone.
+// episodes of steps_sub_turn, at the receiving end B while A sends scheduled traffic
+// (2 Gb/s by default). Forward steps are common to both ends or taken by B alone.
 task abt_tests::test_hop_steps(bit sub_turn);
   abt_block_env receiver;
   abt_time_driver driver;
   int rounds;
   int round;
   bit sending;
+  int scheduled_mbps;
+  int bridge_delay;
+  int settle_ns;
+  int delay_max_ns;
   receiver = envs[1];
+  scheduled_mbps = 2_000;
+  bridge_delay = 230_000;
+  settle_ns = 150_000;
+  delay_max_ns = 100_000;
+  void'($value$plusargs("sched_mbps=%d", scheduled_mbps));
+  void'($value$plusargs("bridge_delay=%d", bridge_delay));
+  void'($value$plusargs("settle_ns=%d", settle_ns));
+  void'($value$plusargs("delay_max=%d", delay_max_ns));
   modems[0].burst_per_million = 100_000;
-  modems[0].delay_max_ns = 100_000;
+  modems[0].delay_max_ns = delay_max_ns;
   hop_setup(16);
   receiver.r2e.step_checks = 1;
   receiver.apb.write(RegTbaseSlewRate, 32'h1_0000);
 
   // Frames in the modem lose the hold that a common forward step passes, so bursts are
   // short. B may run up to 200 us behind A, which holds frames 200 us longer.
-  receiver.write(RegBridgeDelay, 230_000);
+  receiver.write(RegBridgeDelay, bridge_delay);
   rounds = 8;
   void'($value$plusargs("rounds=%d", rounds));
   driver = new(this, receiver);
@@ -447,11 +466,15 @@ task abt_tests::test_hop_steps(bit sub_turn);
   sending = 1;
   fork
     begin
-      offer_load(0, frames, 16, 2_000, 0);
+      offer_load(0, frames, 16, scheduled_mbps, 0);
       sending = 0;
     end
     begin
-      wait_ns(150_000);
+      wait_ns(settle_ns);
+      if (!sub_turn) begin
+        driver.backward_pair();
+        wait_ns(20_000);
+      end
       for (round = 0; round < rounds && sending; round++) begin
         if (sub_turn) begin
           if (rng.below(2) && driver.drift_ns - 100_000 >= driver.drift_min_ns) begin
