@@ -393,31 +393,40 @@ Tests
        predicted from ``time_o`` and checked after the step.
      - step latency, edge frames
    * - steps_random
-     - Twenty seeded bursts of one to four forward steps (100 us, or 1 to
-       100 us for one in five), down to three cycles apart, and backward
-       steps of 100 us or less at this block alone, written with arrivals
-       paused and sometimes followed closely by forward steps. Trim changes
-       of up to 25 ppm and slews of up to 30 ns come between the bursts.
-       Held frames of four streams arrive throughout. The step checks
-       below apply, every step must show at ``time_o`` with the size
-       written, and two offset records must be live at once by the model.
+     - Twenty seeded bursts. Most are one to four forward steps of 100 us
+       (1 to 100 us for one in five), drawn from nothing between writes (a
+       step of the same size then needs only its committing write and
+       lands three cycles after the one before) to 12,000 cycles apart.
+       The others are backward steps of the same sizes at this block
+       alone, written with arrivals paused, often a second one 15 to 40 us
+       after the first and sometimes forward steps closely after. Trim
+       changes of up to 25 ppm and slews of up to 30 ns come between the
+       bursts. Held frames of four streams arrive throughout. The step
+       checks below apply, every forward step must show at ``time_o`` with
+       the size written, and two offset records must be live at once by
+       the model.
      - steps written, steps three cycles apart, records live, frames
        passed over
    * - steps_sub_turn
      - Six episodes of two to five forward steps of 0.3 to 0.95 turns, up
        to 3,000 cycles apart. Every second episode starts with a step of
        1.2 to 3 turns and puts the others in its sweep. A backward step of
-       100 us comes before some episodes, so records are live across them.
+       100 us comes before some episodes, so a record is live across them.
      - as steps_random
    * - hop_steps_random, hop_steps_sub_turn
-     - The same steps, trims and slews at B while A sends 1 Gb/s of
-       scheduled traffic of 16 streams through the modem. Forward steps
-       are taken by both ends or by B alone, and backward steps by B alone
-       with the modem paused.
+     - The same at B while A sends 2 Gb/s of scheduled traffic of 16
+       streams through a modem of 20 to 100 us delay, with BRIDGE_DELAY
+       230 us at B. Forward steps are taken by both ends or by B alone,
+       two at most in a burst, because frames in the modem lose the hold
+       that a common step passes. Backward steps are taken by B alone with
+       the modem paused, and hop_steps_random starts with two of them.
      - as steps_random
 
 The CI list is ``dv/top/tests.list``. ``dv/top/long/tests.list`` holds the
-longer runs of the line-rate tests and of hop_sched_reserve.
+longer runs of the line-rate tests, of hop_sched_reserve and of
+steps_random (100 bursts), and hop_steps_sub_turn_long, which runs
+hop_steps_sub_turn with 1 Gb/s of traffic, a modem delay of 20 to 150 us,
+BRIDGE_DELAY 200 us and 300 us of settling before the first step.
 
 Each acceptance figure of the requirements' use cases is measured at the
 top level by these tests:
@@ -781,6 +790,63 @@ so the reservation this case needs is 1,612 cells (805.6 frames in
 279.39 us). Run against a copy of the window model that takes the timeout
 difference modulo 2^32 slices, seq_timeout_load fails on the 16 frames
 after the two loads, which that model expects to be duplicates.
+
+The random step tests were run alone with seed 1 (``python3
+dv/run_tests.py --list dv/top/tests.list --only NAME``), and again with
+``+seed=2`` where stated, on plain builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Test
+     - Result
+     - Figures
+   * - steps_random
+     - pass
+     - 41 forward steps (26 of them three cycles after the one before), 10
+       backward steps, 9 trims and 5 slews. Two records live at once, and
+       5 forward steps taken with both live. 1,534 held frames offered,
+       621 passed over by a step and released at most 1,419 cycles after
+       it, 322 released on an idle port, all within 1 cycle, largest hold
+       220,617 ns (limit 400,256 ns), 74 late drops, 682,125 cycles. With
+       seed 2 it passes too: 37 forward and 6 backward steps, at most 2,062
+       cycles after a step.
+   * - steps_sub_turn
+     - fail (known)
+     - 28 forward steps (10 of them written during the sweep after a turn
+       step) and 3 backward steps. Frames passed over leave at most 8,765
+       cycles after their step, once and in order per stream, but one frame
+       judged between the small steps of a sweep leaves after a frame of
+       its class with an S 160 us larger (two such pairs with seed 2). 37
+       frames are refused as no buffer while admission stalls after the
+       small steps, which the model allows.
+   * - hop_steps_random
+     - pass
+     - 12 forward and 5 backward steps at B, two records live at once and 3
+       forward steps taken with both live, 61 frames passed over and
+       released at most 943 cycles after their step, 91 held frames on an
+       idle port all within 1 cycle, largest hold 257,437 ns, 26 late and
+       3 too-early drops, 346,969 cycles.
+   * - hop_steps_sub_turn
+     - pass
+     - 14 forward steps (4 written during a sweep), frames passed over
+       released at most 3,264 cycles after their step. With ``+frames=800``
+       it passes too, with 29 forward steps, 12 of them during a sweep.
+   * - steps_random_long
+     - pass
+     - long list, run by hand from the plain build with the list's
+       plusargs: 217 forward steps (134 three cycles apart), 38 backward
+       steps, 34 trims and 23 slews, two records live at once, 6,048 held
+       frames offered, 2,874 passed over and released at most 2,106 cycles
+       after their step, largest hold 317,783 ns, 2,436,884 cycles
+   * - hop_steps_sub_turn_long
+     - fail (known)
+     - long list: 37 forward steps, 16 of them written during a sweep.
+       Four frames passed over by the seventh step leave 63,482 cycles
+       after it (limit 18,000), after frames with an S up to 3.3 ms larger
+       and, for two streams, out of stream order. Three frames that the
+       model holds are dropped as late.
 
 Stimulus files
 --------------
