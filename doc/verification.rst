@@ -848,7 +848,7 @@ dv/run_tests.py --list dv/top/tests.list --only NAME``), and again with
        and, for two streams, out of stream order. Three frames that the
        model holds are dropped as late.
 
-steps_random and steps_sub_turn give the same figures on coverage builds
+The four CI tests give the same figures on coverage builds
 (``--coverage``). The five earlier step tests still pass with seed 1 after
 the model's stall windows were widened for steps during a walk or a sweep.
 
