@@ -936,7 +936,8 @@ dv/run_tests.py --list dv/top/tests.list --only NAME``), and again with
        model holds are dropped as late.
 
 The four CI tests give the same figures on coverage builds
-(``--coverage``). The five earlier step tests still pass with seed 1 after
+(``--coverage``), and steps_random and steps_sub_turn again after the gate
+tests of main were merged. The five earlier step tests still pass with seed 1 after
 the model's stall windows were widened for steps during a walk or a sweep.
 
 Stimulus files
