@@ -348,6 +348,10 @@ class abt_tests;
       "seq_wrap_window": test_seq_wrap_window();
       "reset_held": test_reset_held();
       "corner_sorter_equal": test_corner_sorter_equal();
+      "steps_random": test_steps_random();
+      "steps_sub_turn": test_steps_sub_turn();
+      "hop_steps_random": test_hop_steps(0);
+      "hop_steps_sub_turn": test_hop_steps(1);
       default: abt_log::error("plusarg +test", "a known test name", name == "" ? "none" : name);
     endcase
     finish();
@@ -381,6 +385,9 @@ class abt_tests;
   extern task test_steps_close_pair();
   extern task test_steps_mixed();
   extern task test_steps_edge();
+  extern task test_steps_random();
+  extern task test_steps_sub_turn();
+  extern task test_hop_steps(bit sub_turn);
   extern task test_hop_sched_bunch();
   extern task test_seq_timeout_load();
   extern function abt_frame numbered_frame(int index, bit [15:0] number);
@@ -401,3 +408,4 @@ class abt_tests;
 endclass
 
 `include "abt_tb_tests_wrap.svh"
+`include "abt_tb_tests_steps2.svh"
