@@ -15,7 +15,7 @@ const
   TMAX: 6;         -- last time at which frames arrive or steps come, less forward steps
   FWDMAX: 2;       -- forward steps in one run
   TURNMAX: 2;      -- of which a turn or more
-  DESIGN: 0;       -- 1: every forward step waits while an earlier one is handled
+  DESIGN: 1;       -- 1: every forward step waits while an earlier one is handled
   SUBANY: 0;       -- 1: steps under a turn at any time, 0: only as the first step
   BACKMAX: 1;      -- backward steps in one run
   WALKSTEP: 3;     -- forward step that the loader walks
