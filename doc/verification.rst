@@ -546,8 +546,8 @@ top level by these tests:
      - order kept, and no frame held beyond MAX_HOLD plus one slot, with
        trim and 100 us steps while frames are held
      - hop_time_changes, corner_backward_step, held_floor_record,
-       steps_random, hop_steps_random, steps_sub_turn (known),
-       hop_steps_sub_turn (known)
+       steps_random, hop_steps_random, steps_sub_turn,
+       hop_steps_sub_turn
    * - 5
      - every Sync correctionField equal to the model's residence time
      - hop_gptp and gptp, both also decoded by tshark
@@ -992,14 +992,15 @@ dv/run_tests.py --list dv/top/tests.list --only NAME``), and again with
        seed 2 it passes too: 37 forward and 6 backward steps, at most 2,062
        cycles after a step.
    * - steps_sub_turn
-     - fail (known)
+     - pass
      - 28 forward steps (10 of them written during the sweep after a turn
-       step) and 3 backward steps. Frames passed over leave at most 8,765
-       cycles after their step, once and in order per stream, but one frame
-       judged between the small steps of a sweep leaves after a frame of
-       its class with an S 160 us larger (two such pairs with seed 2). 37
-       frames are refused as no buffer while admission stalls after the
-       small steps, which the model allows.
+       step) and 3 backward steps. 785 frames passed over leave at most
+       8,801 cycles after their step, once and in order per stream and
+       class, largest hold 298,923 ns, 3 frames refused as no buffer while
+       admission stalls after the steps, which the model allows, 597,541
+       cycles. Before hold took up forward steps of under a turn, one frame
+       judged between the small steps of a sweep left after a frame of its
+       class with an S 160 us larger.
    * - hop_steps_random
      - pass
      - 12 forward and 5 backward steps at B, two records live at once and 3
@@ -1020,16 +1021,18 @@ dv/run_tests.py --list dv/top/tests.list --only NAME``), and again with
        frames offered, 2,874 passed over and released at most 2,106 cycles
        after their step, largest hold 317,783 ns, 2,436,884 cycles
    * - hop_steps_sub_turn_long
-     - fail (known)
-     - long list: 37 forward steps, 16 of them written during a sweep.
-       Four frames passed over by the seventh step leave 63,482 cycles
-       after it (limit 18,000), after frames with an S up to 3.3 ms larger
-       and, for two streams, out of stream order. Three frames that the
-       model holds are dropped as late.
+     - pass
+     - long list: 37 forward steps at B, 16 of them written during a
+       sweep, frames passed over released at most 3,449 cycles after their
+       step, 122 held frames on an idle port all within 1 cycle. Before hold
+       took up forward steps of under a turn, four frames passed over by
+       the seventh step left 63,482 cycles after it (limit 18,000) and out
+       of S order.
 
 The four CI tests give the same figures on coverage builds
 (``--coverage``), and steps_random and steps_sub_turn again after the gate
-tests of main were merged. The five earlier step tests still pass with seed 1 after
+tests of main were merged. steps_sub_turn and hop_steps_sub_turn_long were
+run again on plain builds once hold took up forward steps of under a turn. The five earlier step tests still pass with seed 1 after
 the model's stall windows were widened for steps during a walk or a sweep.
 
 Stimulus files

@@ -48,16 +48,21 @@ of a wheel turn or more.
 - Timing wheel of 2,048 slots of 256 ns with slot lists in SRAM, a
   16-entry exact-time sorter, schedule time that never runs backward,
   offset records kept by release time across backward steps, and a sweep
-  queue that keeps admission going after a giant forward step. Forward
-  steps of a wheel turn or more are taken one at a time, and a frame that
-  such steps catch in admission is released once, as a late frame.
+  queue that keeps admission going after a giant forward step. A forward
+  step of any size that comes while an earlier one is handled waits, and
+  the waiting steps are summed, so they are taken up as loader lag or, once
+  they reach two turns, as one giant step. A frame that such steps catch in
+  admission is released once, as a late frame.
 - Eight egress queues with strict priority and a 64-entry double-buffered
   gate control list in a small RAM. After a time step or a list switch the
   running entry is found in three clocks by a two-level lookup (every
   eighth entry end in flops, then one row of eight from a RAM). The length-based
-  guard band looks ahead to a pending list switch, frames too long for
-  every window are dropped, and every Sync gets an exact one-step
-  correctionField update.
+  guard band looks ahead to a pending list switch, selection pauses for
+  five clocks after a list change, a step or the list being enabled, so
+  every frame chosen later is judged against the new values, a window that
+  opens at a switch can be used at once, frames too long for every window
+  are dropped, and every Sync gets an exact one-step correctionField
+  update.
 - Time base with 16 hidden fraction bits, ppb trim, load, step and slew.
 - One drop counter per reason and direction, interrupt status with mask,
   and a C register header.
@@ -129,15 +134,22 @@ they set one.
 | Sequence timeout after silences and time-base loads (SEQ_TIMEOUT 16 slices) | restart after 15 slices dropped as a duplicate, after 16 accepted; restarts after loads that move schedule time by 4,294,967,300 and 21,474,836,484 slices accepted as new bases | timeout for a silence of any length | `make test` (seq_timeout_load) |
 | Forward steps with frames held: 13 steps of 1 to 1,907 wheel turns, runs of ten turn steps 36 to 616 cycles apart, close pairs 1 to 20 us apart, mixed steps with live offset records, steps on a release edge | all five tests pass; every frame passed over by a step released once and in S order, at most 3,390 cycles after the step (limit 12,000) | order kept | `make test` (steps_forward_many, steps_epoch_alias, steps_close_pair, steps_mixed, steps_edge) |
 | Gate windows: every `m_eth` frame inside its class's windows with the guard band, across list switches and +100 us and -100 us steps | gates_switch, gates_jumbo_switch, gates_step and hop_gates pass | | `make test` |
+| Gate list switch swept around a frame request (change request and pending entry write, -12 to +12 clocks, 50 points each), windows opening at a switch, the exact guard band edge, windows at the drop limit and of 17 ns entries, Syncs through gates | gates_request_sweep, gates_entry_sweep, gates_switch_window, gates_switch_window_edge, gates_guard_edge, gates_min_window and gates_gptp pass (200 Syncs exact) | | `make test` |
+| Random time changes with frames held: 100 us and 1 to 100 us steps down to three cycles apart, backward steps with two records live, trim and slew, one block and hop | every held frame released once and in order, at most 1,419 cycles after the step that passed it (limit 12,000), largest hold 257,437 ns (limit 400,256) | order kept, hold within MAX_HOLD plus one slot | `make test` (steps_random, hop_steps_random) |
+| Same, 100 bursts | 217 forward and 38 backward steps, at most 2,106 cycles after a step, largest hold 317,783 ns | | `make test-long` (steps_random_long) |
+| Forward steps of under a turn while an earlier step is handled (during a sweep, its queue or a drain, summing to just under and just over a turn, a lag sweep with frames in admission) | every held frame released once and in S order, the last at most 4,428 cycles after the steps (bound 30,000) | order kept | `make test` (hold_small_steps, hold_sub_*, hold_small_step_order, steps_sub_turn, hop_steps_sub_turn) |
+| Sequence number wrap across the hop: 66,000 frames of one held stream, modem faults within 40 numbers of the wrap | A's number wrapped once; B released all 65,994 frames that arrived whole, in order, all within 1 cycle; 17 duplicates and 6 gaps, equal to the model | | `make test-long` (hop_seq_wrap) |
+| Sequence window across the wrap at the receiving end | 5 duplicates, 10 out of window, 985 gaps, 1 resync, equal to the plan and the model | | `make test` (seq_wrap_window) |
+| Reset with 45 frames held and 727 and 844 cells in use | every register and stream table entry reads as after reset, no frame from before the reset leaves either port | | `make test` (reset_held) |
 | Sync correctionField against the model, decoded by tshark | 212 Syncs across the hop and 216 on one block, all exact | exact | `make test` (hop_gptp, gptp) |
 | Buffer rate, 65-byte frames in and out at once | 1.000 beat a cycle each way | one beat a cycle | `make test` (bufm_rate) |
 | Parse rate, back-to-back minimum frames | one frame every 8.00 cycles (Ethernet), 10.00 (radio) | 8 and 10 | `make test` (parse_eth_rate, parse_radio_rate) |
 | Line and branch coverage of `rtl/` (139 tests, 16 exclusions with reasons) | 99.8% of lines (3,324 of 3,332), 99.0% of branches (1,433 of 1,447); every unit at least 99.3% of lines and 97.4% of branches | 90% each | `make coverage` |
 | Test-plan cover points and checker cover properties (same run) | 68 of 68 and 5 of 5 hit | all | `make coverage` |
 | Full-size synthesis, ASAP7, slow corner, 2.778 ns, before placement | 447,797 cells, 56 macros, worst slack +981.0 ps, TNS 0, measured before bufm and egate were cut down (see the unit rows) and not run since | 360 MHz | `make synth` |
-| abt_egate alone, gate list in RAM with the two-level lookup | 53,805 cells (128,050 with the list in flops), 6 macros, worst slack +758.1 ps, TNS 0 | 360 MHz | `bash syn/run_synth.sh abt_egate` |
+| abt_egate alone, gate list in RAM with the two-level lookup | 54,442 cells, 6 macros, worst slack +684.0 ps, TNS 0 | 360 MHz | `bash syn/run_synth.sh abt_egate` |
 | abt_bufm alone, full size and layout sizes | 19,495 cells, 19 macros, +1,272.9 ps; 20,188 cells, 9 macros, +1,311.6 ps (41,322 and 33,618 cells before), TNS 0 | 360 MHz | `bash syn/run_synth.sh abt_bufm [LAYOUT_SIZES=1]` |
-| abt_hold alone, full size | 28,467 cells, 5 macros, worst slack +1,397.9 ps, TNS 0 | 360 MHz | `bash syn/run_synth.sh abt_hold` |
+| abt_hold alone, full size | 29,187 cells, 5 macros, worst slack +1,414.7 ps, TNS 0 | 360 MHz | `bash syn/run_synth.sh abt_hold` |
 | abt_seq alone with the stale bits | 27,221 cells (was 24,003), 4 macros, worst slack +1,461 ps | 360 MHz | `bash syn/run_synth.sh abt_seq` |
 | Cell conservation and no cell owned twice, bufm at 16 cells | proved to depth 24 (bounded); depth 30 in the long task | | `make formal`, `make formal-long` |
 | Hold exactly once, never early, release order, sorter order and room, due head leaves within 12 cycles (8 slots of 8 ns, 4-entry sorter, 16 cells, steps at any time at least five cycles apart) | proved to depth 28 (bounded) | | `make formal` |
@@ -156,23 +168,23 @@ they set one.
 These stand as of this version. Each is a line and a reason.
 
 - hold takes forward steps of a wheel turn or more one at a time. One that comes while an earlier one is still being handled waits until that sweep, its queue and the sorter are done, and `seq_hold` stays low until then (3,694 cycles in hold_turn_steps_order). Radio frames then fill bufm's commit FIFO and are dropped as no buffer although cells are free (steps_epoch_alias: 24 frames, and 26 more dropped as late). Such steps are far larger than the 100 us steps of the requirements' fourth use case.
-- Forward steps of less than a turn are not counted. Several of them during one sweep (hold_small_steps: five steps of 0.9 turns) make the loader and sorter keys alias, and held frames leave about 1 ms late. Such a sweep can also release a listed frame before a waiting frame with a smaller S, which the hold model found in a run that allowed any second step. hold_small_steps is a known failing test and does not fail CI.
 - hold makes the late test once, at admission. A frame that waits behind a sweep, or two when a second turn step waits, can be released later than LATE_TOLERANCE and is counted as a late release, not as a late drop. doc/units/hold.rst states the bound.
 - The hold sorter key drops the fraction bits of S, so frames due in the same nanosecond leave in insertion order.
 - The hold proofs are bounded at depth 28, and no frame reaches egate before step 28, so exactly-once at egate and never-early are not exercised by a proof. A full turn, the end of a sweep and the queue's admission are reached only in `make formal-long`, at steps 37 to 39. Every engine tried slowed to minutes a step from step 28. The proofs assume egate is always ready.
 - The bufm proof is bounded (depth 24 in `make formal`, 30 in `make formal-long`). abc pdr on the joined property stayed undecided after 18 minutes of CPU time, so `make formal-long` fails on it.
 - The hold pipeline model runs with two frames, one backward step and up to two forward steps, the second of 1.25 turns while the first is still being handled. Two live records, the floor, a second step of less than a turn and key aliasing are left to the unit tests and proofs.
 - bufm's commit port passes at most one frame every three cycles. When the next unit stalls again within about 12 cycles of a stall, a frame can be dropped for a full commit FIFO that a FIFO of whole descriptors would have taken.
-- A frame requested up to 5 clocks after a Qbv change request or a pending entry write is not judged against the new list, so a frame over 4,936 bytes can run into a gate that the new list closes.
-- A queue head whose longest window opens at a list switch misses that first window, because selection sees the new gates about 36 ns after the switch and the drop slack is 32 ns. It leaves in the next cycle's window.
+- A frame whose bufm request is raised in the clock of a Qbv change request or a pending entry write, or earlier, was chosen before the request and is not judged against the new list. The switch comes at least 4,096 ns after the request, so such a frame over 4,936 bytes can run into a gate that the new list closes (egate_switch_request: 14 of 28 such frames). A switch margin longer than the longest frame (8,192 ns) would remove this. It was tried and left out because the gate tests are built around the 4,096 ns margin.
 - egate's guard band assumes that the MAC takes beats at 10 Gb/s pace. With a bursty MAC a frame can end a few ns after its gate closes.
 - egate requests the next frame only once the current one has under 12 beats left, so 60-byte frames have about 15% margin over line rate at egress, and held frames spaced closer than a 10 Gb/s MAC would deliver them start up to 10 cycles late.
 - The scheduled reservation of 1,612 cells leaves 2 cells to spare in hop_sched_bunch (model peak 1,610). Scheduled frames bunched behind two jumbos in a row at the sending end, or more than 2 Gb/s of scheduled traffic, are not covered.
 - The top-level model lets held frames that arrive while hold may stall admission after a turn step be dropped as no buffer, so a frame lost in such a window is not flagged. It also takes a sequence decision's time at the frame's arrival, a few cycles before the block does, so seq_timeout_load keeps every frame at least 3 us from a timeout slice boundary.
-- Counter saturation is checked only in the csr unit testbench (SEQ_GAP), and the stamp's 16-bit sequence wrap only in the stamp unit testbench (stamp_seq_wrap). No top-level test reaches 2^32 events or 65,536 frames of one stream.
+- Counter saturation is checked only in the csr unit testbench (SEQ_GAP). The stamp's 16-bit sequence wrap is reached at the top level only by hop_seq_wrap in `make test-long` (about 10 minutes), because software has no way to start a stream's number near the wrap. CI covers the receiving window across the wrap (seq_wrap_window) and the stamp unit's wrap (stamp_seq_wrap). No top-level test reaches 2^32 events.
+- The MAC sink model takes a 60-byte frame every 26 cycles, one more than the MAC source model gives at 10 Gb/s, so minimum frames at the source's full rate back up at egress in the testbench. hop_seq_wrap runs its source at 9 Gb/s.
+- The top-level model allows frames to be refused as no buffer for two sweeps after any forward step during a sweep, and for the rest of a walk after a step during one, so a frame lost in such a window is not flagged.
 - A coverage build can take a different random path from a plain build of the same test, so a test must pass on both. `make test` runs the coverage builds and the mutants run the plain ones.
 - The Ethernet stream CAM is about 120,000 cells.
-- abt_egate is 53,805 cells alone, past the 40,000 cells one layout run takes here. Most of it is the eight per-class close, time-left and run datapaths and the 24-beat staging FIFO.
+- abt_egate is 54,442 cells alone, past the 40,000 cells one layout run takes here. Most of it is the eight per-class close, time-left and run datapaths and the 24-beat staging FIFO.
 - `make pnr` signs off one unit of eight, abt_tbase. abt_seq and abt_stamp reached global routing with positive setup and hold slack at WC and BC and were stopped in detailed routing for lack of time and memory (abt_seq's router had reached 15 GB). parse, csr, hold, bufm and egate were not laid out. This is the second approach tried, after abt_top whole at the layout sizes, which synthesized to 223,939 cells and was too large to start. The miss stands with the figures in the results table.
 - The full-size `make synth` figures (447,797 cells) predate the cuts to bufm and egate and have not been measured again.
 - The gate-level traffic run is in Verilator, so X during traffic is not checked, and the netlist is the synthesized one at the layout sizes and zero delay, not a routed one.
