@@ -1154,6 +1154,42 @@ module tb_hold;
     test_random(100);
   endtask
 
+  // A step of 0.95 turns that the loader walks, a step of 1.95 turns taken
+  // up at once, and two steps of 0.95 turns a few cycles later that wait in
+  // its sweep. The first step comes as the last frame enters stage H.
+  // Schedule time ends 4.8 turns past the frames judged before it, so their
+  // keys alias unless the unit takes the turn step up as a giant step.
+  task automatic test_ahead_steps();
+    longint unsigned turn;
+    int              held[$];
+    turn           = 64'(NumSlots) * 256;
+    cfg.slot_limit = 4'd8;
+    step_window    = 60000;
+
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 40; i++) begin
+        send(longint'($urandom_range(200000, 2000)));
+        idle(3);
+      end
+      send(longint'($urandom_range(100000, 20000)));
+      while (!dut.u_admit.h_valid_q) @(posedge clk);
+      snapshot_held(held);
+
+      forward_request = ns80(turn * 95 / 100);
+      idle(3);
+      forward_request = ns80(turn * 195 / 100);
+      idle(3 + round);
+      forward_request = ns80(turn * 95 / 100);
+      idle(3 + round);
+      forward_request = ns80(turn * 95 / 100);
+      idle(2);
+
+      expect_gone(held, 30000, $sformatf("round %0d of a walked step, a turn step and two", round));
+      idle(20000);
+      test_random(100);
+    end
+  endtask
+
   // Traffic with every policy, then bursts of forward steps of under a turn
   // and backward steps, the first during a sweep. Frames are judged only
   // between the bursts, so the model and the unit judge them alike.
@@ -1416,6 +1452,7 @@ module tb_hold;
       "sub_lag_order": test_sub_lag_order();
       "sub_mixed": test_sub_mixed();
       "small_step_order": begin `include "dv/unit/hold/small_step_order.svh" end
+      "ahead_steps": test_ahead_steps();
       default: begin
         $display("ERROR: test expected a known name seen %s", test);
         errors++;
