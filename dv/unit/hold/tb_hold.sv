@@ -1171,6 +1171,7 @@ module tb_hold;
         send(longint'($urandom_range(200000, 2000)));
         idle(3);
       end
+      idle(20);
       send(longint'($urandom_range(100000, 20000)));
       while (!dut.u_admit.h_valid_q) @(posedge clk);
       snapshot_held(held);
