@@ -125,6 +125,7 @@ module abt_hold_list
   logic                        wait_q;
   logic        [    TurnNsW:0] wait_ns_q;
   logic        [    TurnNsW:0] closed_ns_q;
+  logic        [  TurnNsW+1:0] ahead_ns_q;
   logic                        turn_taken_q;
   logic                        turn_settle_q;
   queued_t                     queue_first_q;
@@ -200,6 +201,9 @@ module abt_hold_list
   logic                        take_giant;
   logic                        step_defer;
   logic                        new_direct;
+  logic                        caught_up;
+  logic        [  TurnNsW+1:0] ahead_sum;
+  logic                        ahead_two;
 
   // Distances on the absolute slot number, modulo eight turns
   assign lag = time_slot + AbsW'(1) - load_slot_q;
@@ -232,11 +236,20 @@ module abt_hold_list
   assign take_wait = wait_q && !turn_busy && (wait_due ? sorter_empty : !time_forward_step);
   assign take_up = take_now || take_wait;
   assign take_turn = take_now || (take_wait && wait_due);
-  assign take_giant = (take_wait && wait_due) || time_giant_step;
+  assign take_giant = (take_wait && wait_due) || time_giant_step || (take_now && ahead_two);
   assign step_defer = init_done_q && time_forward_step && !take_up && (wait_q || turn_busy);
   assign flush_trigger        = init_done_q && !flush_q && (queue_count_q == 0) &&
                                 ((take_turn && take_giant) ||
                                  (lag_turn && !wait_q && !step_defer));
+
+  // Forward steps since the loader last caught up. A turn step taken up at
+  // once is taken up as a giant step when they reach two turns, because the
+  // steps that can wait in its sweep would carry schedule time four turns
+  // past the oldest keys.
+  assign caught_up = !lag_behind && !flush_q && !drain_q && (queue_count_q == 0) && !wait_q &&
+                     !stale_waiting;
+  assign ahead_sum = (caught_up ? '0 : ahead_ns_q) + {1'b0, time_turn_step, time_step_ns};
+  assign ahead_two = time_giant_step || ahead_sum[TurnNsW+1];
 
   // A stale frame of the queue goes straight into the sorter when its slot
   // lies before the restart slot, or after a giant step, where slot distances
@@ -449,6 +462,7 @@ module abt_hold_list
       wait_q          <= 1'b0;
       wait_ns_q       <= '0;
       closed_ns_q     <= '0;
+      ahead_ns_q      <= '0;
       turn_taken_q    <= 1'b0;
       turn_settle_q   <= 1'b0;
       queue_first_q   <= '0;
@@ -491,6 +505,15 @@ module abt_hold_list
             closed_ns_q[TurnNsW-1:0] <= closed_sum[TurnNsW-1:0];
           end
         end
+      end
+
+      // Forward steps since the loader caught up
+      if (take_turn && take_giant) begin
+        ahead_ns_q <= '0;
+      end else if (init_done_q && time_forward_step) begin
+        ahead_ns_q <= ahead_two ? {1'b1, (TurnNsW + 1)'(0)} : ahead_sum;
+      end else if (caught_up) begin
+        ahead_ns_q <= '0;
       end
 
       // Flush and drain state. The restart slot is the earliest slot that a

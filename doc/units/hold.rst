@@ -315,20 +315,34 @@ up as a giant step. The last frame held before the steps leaves 483 cycles
 after the last step. A single step of 50 µs during a sweep, as in the
 top-level test ``steps_mixed``, only waits, and admission goes on.
 
-The sums count only steps that wait, which leaves one case open. A frame
-judged before a step of less than a turn that the loader walks, and then
-before a turn step taken up at once, can still be in admission when two
-more steps wait in the lag sweep that follows, the first bringing the first
-sum to a turn and the second sum staying under a turn. The waiting steps are
-then taken up as lag, the frame goes into the sorter about four turns behind
-schedule time, and its key reads as in the future, so it leaves about 2 ms
-late. The hold pipeline model found this with the four steps one a cycle.
-In the unit the frame leaves admission a few cycles after the turn step
-unless egate holds the sorter full, so the last two steps must come within a
-few cycles of it or during such a stall. It is a limit of the unit. Counting
-every forward step since the loader last caught up with schedule time, and
-taking a turn step up as a giant step once that count reaches two turns,
-would close it.
+The sums count only steps that wait, so the unit also counts every forward
+step since the loader last caught up with schedule time, saturating at two
+turns. The loader has caught up when it is not behind schedule time and no
+sweep, queue, drain, waiting step or stale frame is left. A turn step that
+is taken up at once when this count, with the step itself, reaches two turns
+is taken up as a step of two turns, with a sweep and a drain. Every frame
+judged before a turn step is due after it, so the drain releases nothing
+early. Without the count, a frame judged before a step under a turn and a
+turn step taken up at once could still be in the unit when two more steps
+wait in the lag sweep, the first bringing the first sum to a turn and the
+second sum staying under a turn. The waiting steps would then be taken up as
+lag, with schedule time about four turns past the frame's key, which would
+read as in the future and leave the frame about 2 ms late.
+``hold_ahead_steps`` sends a step of 0.95 turns, one of 1.95 turns 3 cycles
+later and two of 0.95 turns 3 to 5 cycles apart after it. The first step
+comes as the last frame judged before it enters stage H. Every frame held
+before the steps must leave within 30,000 cycles. On the unit without the
+count they stay in the sorter and the loader falls out of range.
+
+The count only changes how a turn step taken up at once is handled.
+Waiting steps are still taken up as lag when their second sum is under a
+turn, because a frame judged just before the last of them need not be due,
+so the drain of a giant step could release it early. Steps that are each
+under a turn can therefore still carry schedule time close to four turns
+past a frame's key: two that start a lag sweep and two that wait in it.
+The key aliases only if the four steps, plus the time by which the frame's
+S was already past when it was judged (at most ``late_tolerance``), reach
+four turns. This is a limit of the unit, and no test reaches it.
 
 After a step of two turns or more, sorter keys of the frames held before it
 may alias into the future, so the sweep and the following drain release
@@ -661,7 +675,13 @@ into the sorter in the cycle of the last step, four turns after F1's S.
 Their keys read as in the future, the waiting steps are taken up as lag,
 and the unit idles with both due. It needs a frame to stay in admission
 across four steps, so the steps come within a few cycles, as in the
-``hold_turn_train_*`` tests.
+``hold_turn_train_*`` tests. The unit now takes the 1.25-turn step up as a
+giant step, because the steps since the loader caught up reach two turns
+with it (see wheel and loader). ``DESIGN`` 1 does not model that count, so
+the configuration still reports this state. A copy of the model with the
+count added explored 1,260,000 states without an error before it was
+stopped, which is short of the 2,876,628 states at which the failure was
+found, so the model has not shown the count to close the case.
 
 What the model leaves out:
 
