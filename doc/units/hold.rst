@@ -590,9 +590,11 @@ Cover statements count the states of interest, and a cover that is never
 reached fails the run.
 
 The constants at the top of the model select what a run covers and which
-unit it models. ``DESIGN`` 0 is the unit described above, and
-``DESIGN`` 1 a unit in which every forward step that comes while an earlier
-one is handled waits, as described below. The file
+unit it models. ``DESIGN`` 1, the default, is the unit as it is, in which
+every forward step that comes while an earlier one is handled waits, as
+described below, except for the count of steps since the loader caught
+up. ``DESIGN`` 0 is the earlier unit, which took up only steps of a turn
+or more. The file
 ``dv/model/models.list`` names the configurations. ``dv/model/run.sh``
 with no argument checks those of status ``run`` and ``known``, as ``make
 model`` does, and with names it checks those configurations. A ``known``
@@ -609,15 +611,17 @@ not fail the run.
      - Result
    * - ``hold_pipeline``
      - run
-     - ``DESIGN`` 0. Two frames, one forward step of any kind and, while it
-       is handled, one of 1.25 turns, one backward step
-     - No error, 1,232,966 states, 155 s (176 s with rumur and the compiler)
+     - Two frames, one forward step of any kind and, while it is handled,
+       one of 1.25 turns, one backward step
+     - No error, 1,232,966 states, 68 s (107 s with rumur and the
+       compiler). With ``DESIGN`` 0 the same states in 155 s
    * - ``hold_pipeline_substeps``
-     - known
-     - ``DESIGN`` 0. Up to five forward steps, steps of 0.875 turns at any
-       time, including a sweep, its queue, a drain and a waiting turn step
-     - Known failure: a due frame left while the unit is idle, after
-       229,551 states (20 s) in ``make model``
+     - long
+     - Up to five forward steps, steps of 0.875 turns at any time,
+       including a sweep, its queue, a drain and a waiting turn step
+     - Fails: a due frame left while the unit is idle, after 7,051,616
+       states (373 s). With ``DESIGN`` 0 the same error after 229,551
+       states (20 s)
    * - ``hold_pipeline_records``
      - long
      - ``DESIGN`` 0. No forward step, three backward steps and four frames
@@ -625,15 +629,9 @@ not fail the run.
        1.5 slots and ``max_hold`` half a slot, so that the oldest record is
        still live at the third step and two records and the floor are live
      - No error, 1,670,344 states, 189 s
-   * - ``hold_pipeline_wait_base``
-     - long
-     - ``DESIGN`` 1 with the scope of ``hold_pipeline``
-     - No error, 1,232,966 states, 67 s, the same states as
-       ``hold_pipeline``, because in that scope only a step of 1.25 turns
-       waits and it fills both sums at once
    * - ``hold_pipeline_wait``
      - long
-     - ``DESIGN`` 1. Up to four forward steps, one of them a turn or more, steps of 0.875 turns at
+     - Up to four forward steps, one of them a turn or more, steps of 0.875 turns at
        any time, no backward step, arrivals and steps in the first 1.5
        slots
      - Fails: a due frame left while the unit is idle, after 2,876,628
@@ -649,9 +647,12 @@ release skips the due test and the steps are taken up as a giant step.
 Otherwise they are taken up as lag. Frames in admission are marked stale
 when any sweep starts, and a stale queued frame goes straight into the
 sorter only when its slot lies before the restart slot or the sweep
-followed a giant step. When the unit takes up steps this way, ``DESIGN``
-becomes 1 at the top of the model, so that ``hold_pipeline`` and
-``hold_pipeline_substeps`` check it.
+followed a giant step. In the scope of ``hold_pipeline`` only a step of
+1.25 turns waits, and it fills both sums at once, so both designs give
+the same states there. ``hold_pipeline_substeps`` has not been looked at
+with ``DESIGN`` 1 beyond its first error, so we do not know whether that
+error is one that the count of steps closes or the open case of waiting
+steps taken up as lag.
 
 The substeps configuration stops at its first error, which depends on how
 the run's threads share the states. In ``make model`` frame F2 (S 11) joins
