@@ -627,7 +627,10 @@ not fail the run.
      - ``DESIGN`` 0. No forward step, three backward steps and four frames
        in a run (a frame that has left may come again), ``late_tolerance``
        1.5 slots and ``max_hold`` half a slot, so that the oldest record is
-       still live at the third step and two records and the floor are live
+       still live at the third step and two records and the floor are live.
+       ``DESIGN`` 1 changes only how forward steps wait, and its covers of
+       waiting steps cannot be reached without one, so this configuration
+       keeps ``DESIGN`` 0
      - No error, 1,670,344 states, 189 s
    * - ``hold_pipeline_wait``
      - long

@@ -155,7 +155,9 @@ they set one.
 | Hold exactly once, never early, release order, sorter order and room, due head leaves within 12 cycles (8 slots of 8 ns, 4-entry sorter, 16 cells, steps at any time at least five cycles apart) | proved to depth 28 (bounded) | | `make formal` |
 | Hold reach witnesses | sweep start at step 10, a turn step waits at 15, queue append at 23, first release at 28; full turn at 37, end of a sweep at 38, queued frame admitted at 39 | | `make formal`, `make formal-long` |
 | Sequence window model (modulus 8, window 2) | no error, 2,110,216 states | | `make model` |
-| Hold pipeline model (4 slots, 2-entry sorter, 2 frames, two forward steps, the second of 1.25 turns while the first is handled, one backward step, sweep queue, restart slot and stale mark) | no error, 2,066,815 states, 149 s | | `make model` |
+| Hold pipeline model (slot numbers modulo 8 turns, keys modulo 64 half slots, 2 frames, one step of any kind and a 1.25-turn step while it is handled, one backward step, sweep queue, restart slot, stale mark, waiting steps summed) | no error, 1,232,966 states, 68 s | | `make model` |
+| Hold model, three backward steps with two records and the floor live | no error, 1,670,344 states, 189 s | | `bash dv/model/run.sh hold_pipeline_records` |
+| Forward steps a few cycles apart right after a frame enters admission: 0.95, 1.95, 0.95 and 0.95 turns, three rounds | every frame held before the steps released, the last 2,351 to 3,124 cycles after them (limit 30,000) | | `make test` (hold_ahead_steps) |
 | Layout, unit by unit at the layout sizes (NumCells 512, NumSlots 2048, NumStreams 16) | abt_tbase signed off: 18,566 cells, 21,154 nets all routed, no router DRC violation, setup +1,334.3 / +1,817.8 ps and hold +41.9 / +14.0 ps at WC / BC with extracted parasitics. After global routing only, with estimated parasitics: abt_seq (40,878 cells) setup +814.7 / +1,465.6 ps, hold +84.2 / +37.9 ps; abt_stamp (19,510 cells, 1 macro) setup +1,289.4 / +1,485.0 ps, hold +52.3 / +27.7 ps. The other five units not laid out | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr` |
 | abt_top at the layout sizes, synthesized | 202,632 cells, 30 of them macros | | `make gates` |
 | Gate level, reset from X (netlist in Icarus): control outputs known from the third reset cycle, ingress and APB held | 824 checks passed, 56 cycles | every control output known | `make gates` |
@@ -167,12 +169,13 @@ they set one.
 
 These stand as of this version. Each is a line and a reason.
 
-- hold takes forward steps of a wheel turn or more one at a time. One that comes while an earlier one is still being handled waits until that sweep, its queue and the sorter are done, and `seq_hold` stays low until then (3,694 cycles in hold_turn_steps_order). Radio frames then fill bufm's commit FIFO and are dropped as no buffer although cells are free (steps_epoch_alias: 24 frames, and 26 more dropped as late). Such steps are far larger than the 100 us steps of the requirements' fourth use case.
+- hold takes forward steps one at a time. Steps that come while an earlier one is still being handled and add up to a wheel turn close admission until that sweep, its queue and the sorter are done, and `seq_hold` stays low until then (3,694 cycles in hold_turn_steps_order). Radio frames then fill bufm's commit FIFO and are dropped as no buffer although cells are free (steps_epoch_alias: 24 frames, and 26 more dropped as late). Such steps are far larger than the 100 us steps of the requirements' fourth use case.
+- hold counts the forward steps since its loader last caught up and takes a turn step up as a step of two turns once they reach two turns (hold_ahead_steps). Waiting steps whose second sum stays under a turn are still taken up as lag, so two steps just under a turn that start a lag sweep and two more that wait in it can carry schedule time four turns past a held frame's key, and that frame would leave about 2 ms late. doc/units/hold.rst states the limit, and no test reaches it.
 - hold makes the late test once, at admission. A frame that waits behind a sweep, or two when a second turn step waits, can be released later than LATE_TOLERANCE and is counted as a late release, not as a late drop. doc/units/hold.rst states the bound.
 - The hold sorter key drops the fraction bits of S, so frames due in the same nanosecond leave in insertion order.
 - The hold proofs are bounded at depth 28, and no frame reaches egate before step 28, so exactly-once at egate and never-early are not exercised by a proof. A full turn, the end of a sweep and the queue's admission are reached only in `make formal-long`, at steps 37 to 39. Every engine tried slowed to minutes a step from step 28. The proofs assume egate is always ready.
 - The bufm proof is bounded (depth 24 in `make formal`, 30 in `make formal-long`). abc pdr on the joined property stayed undecided after 18 minutes of CPU time, so `make formal-long` fails on it.
-- The hold pipeline model runs with two frames, one backward step and up to two forward steps, the second of 1.25 turns while the first is still being handled. Two live records, the floor, a second step of less than a turn and key aliasing are left to the unit tests and proofs.
+- The hold pipeline model in `make model` runs with two frames, one backward step and up to two forward steps, the second of 1.25 turns while the first is still being handled. Its long configurations with steps under a turn at any time (hold_pipeline_substeps, hold_pipeline_wait) end in a due frame left idle, because the model lacks the count of steps since the loader caught up, and it has not been shown which of them the count closes. The records configuration reaches two live records and the floor with no forward step.
 - bufm's commit port passes at most one frame every three cycles. When the next unit stalls again within about 12 cycles of a stall, a frame can be dropped for a full commit FIFO that a FIFO of whole descriptors would have taken.
 - A frame whose bufm request is raised in the clock of a Qbv change request or a pending entry write, or earlier, was chosen before the request and is not judged against the new list. The switch comes at least 4,096 ns after the request, so such a frame over 4,936 bytes can run into a gate that the new list closes (egate_switch_request: 14 of 28 such frames). A switch margin longer than the longest frame (8,192 ns) would remove this. It was tried and left out because the gate tests are built around the 4,096 ns margin.
 - egate's guard band assumes that the MAC takes beats at 10 Gb/s pace. With a bursty MAC a frame can end a few ns after its gate closes.
