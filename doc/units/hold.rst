@@ -631,7 +631,7 @@ not fail the run.
        ``DESIGN`` 1 changes only how forward steps wait, and its covers of
        waiting steps cannot be reached without one, so this configuration
        keeps ``DESIGN`` 0
-     - No error, 1,670,344 states, 189 s
+     - No error, 1,670,344 states, 61 s (71 s with rumur and the compiler)
    * - ``hold_pipeline_wait``
      - long
      - Up to four forward steps, one of them a turn or more, steps of 0.875 turns at

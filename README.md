@@ -10,12 +10,14 @@ streams until their ingress time plus a bridge delay, then releases them
 through an IEEE 802.1Qbv gated egress with one-step gPTP correction. The
 same block sits at both ends of the hop.
 
-This version is not released as 1.0. Only one of the eight units
-(abt_tbase) has passed layout sign-off, and the known issues below include
-held frames released about 1 ms late after several forward steps of under
-a wheel turn during one sweep (hold_small_steps, a known failing test),
-and radio frames dropped for want of room while hold takes forward steps
-of a wheel turn or more.
+This version is not released as 1.0. Three of the eight units (abt_tbase,
+abt_parse and abt_csr) have passed layout sign-off, abt_stamp misses it on
+hold by 12.6 ps, and the other four have not been laid out. The known
+issues below also include radio frames dropped for want of room while hold
+handles forward steps that add up to a wheel turn or more, a frame chosen
+just before a Qbv change request that can run up to about 3.3 us into a
+gate the new list closes, and a run of four quick forward steps that the
+hold design still leaves able to release a held frame about 2 ms late.
 
 ```
              +-------------------- eth-to-radio path ---------------------+
@@ -156,9 +158,9 @@ they set one.
 | Hold reach witnesses | sweep start at step 10, a turn step waits at 15, queue append at 23, first release at 28; full turn at 37, end of a sweep at 38, queued frame admitted at 39 | | `make formal`, `make formal-long` |
 | Sequence window model (modulus 8, window 2) | no error, 2,110,216 states | | `make model` |
 | Hold pipeline model (slot numbers modulo 8 turns, keys modulo 64 half slots, 2 frames, one step of any kind and a 1.25-turn step while it is handled, one backward step, sweep queue, restart slot, stale mark, waiting steps summed) | no error, 1,232,966 states, 68 s | | `make model` |
-| Hold model, three backward steps with two records and the floor live | no error, 1,670,344 states, 189 s | | `bash dv/model/run.sh hold_pipeline_records` |
+| Hold model, three backward steps with two records and the floor live | no error, 1,670,344 states, 61 s | | `bash dv/model/run.sh hold_pipeline_records` |
 | Forward steps a few cycles apart right after a frame enters admission: 0.95, 1.95, 0.95 and 0.95 turns, three rounds | every frame held before the steps released, the last 2,351 to 3,124 cycles after them (limit 30,000) | | `make test` (hold_ahead_steps) |
-| Layout, unit by unit at the layout sizes (NumCells 512, NumSlots 2048, NumStreams 16) | abt_tbase signed off: 18,566 cells, 21,154 nets all routed, no router DRC violation, setup +1,334.3 / +1,817.8 ps and hold +41.9 / +14.0 ps at WC / BC with extracted parasitics. After global routing only, with estimated parasitics: abt_seq (40,878 cells) setup +814.7 / +1,465.6 ps, hold +84.2 / +37.9 ps; abt_stamp (19,510 cells, 1 macro) setup +1,289.4 / +1,485.0 ps, hold +52.3 / +27.7 ps. The other five units not laid out | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr` |
+| Layout, unit by unit at the layout sizes (NumCells 512, NumSlots 2048, NumStreams 16), WC / BC with extracted parasitics | Signed off, every net routed and no router DRC violation: abt_tbase (18,566 cells) setup +1,334.3 / +1,817.8 ps, hold +41.9 / +14.0 ps; abt_parse (12,303 cells) setup +1,503.9 / +1,890.6 ps, hold +25.7 / +22.8 ps; abt_csr (21,757 cells) setup +1,083.9 / +1,713.6 ps, hold +42.7 / +33.2 ps. abt_stamp (19,510 cells, 1 macro) routed with no DRC violation, setup +1,305.4 / +1,494.1 ps, hold -0.6 / -12.6 ps. abt_seq reached global routing only (40,878 cells, estimated setup +814.7 / +1,465.6 ps, hold +84.2 / +37.9 ps). hold, bufm and egate not laid out | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr` (`bash syn/run_pnr.sh <unit>`) |
 | abt_top at the layout sizes, synthesized | 202,632 cells, 30 of them macros | | `make gates` |
 | Gate level, reset from X (netlist in Icarus): control outputs known from the third reset cycle, ingress and APB held | 824 checks passed, 56 cycles | every control output known | `make gates` |
 | Gate level, one-block test with traffic both ways (netlist in Verilator) | 43 checks passed, 2,892 cycles, the same as the RTL | passes one top-level test | `make gates` |
@@ -188,6 +190,6 @@ These stand as of this version. Each is a line and a reason.
 - A coverage build can take a different random path from a plain build of the same test, so a test must pass on both. `make test` runs the coverage builds and the mutants run the plain ones.
 - The Ethernet stream CAM is about 120,000 cells.
 - abt_egate is 54,442 cells alone, past the 40,000 cells one layout run takes here. Most of it is the eight per-class close, time-left and run datapaths and the 24-beat staging FIFO.
-- `make pnr` signs off one unit of eight, abt_tbase. abt_seq and abt_stamp reached global routing with positive setup and hold slack at WC and BC and were stopped in detailed routing for lack of time and memory (abt_seq's router had reached 15 GB). parse, csr, hold, bufm and egate were not laid out. This is the second approach tried, after abt_top whole at the layout sizes, which synthesized to 223,939 cells and was too large to start. The miss stands with the figures in the results table.
+- `make pnr` signs off three units of eight, abt_tbase, abt_parse and abt_csr. abt_stamp is routed with no DRC violation but its hold slack is -0.6 ps at WC and -12.6 ps at BC, which a hold margin in the flow's repair should close but has not been tried. abt_seq reached global routing and was stopped in detailed routing when its router reached 15 GB. hold, bufm and egate were not laid out, egate because at 54,442 cells it is past what one run takes here. This is the second approach tried, after abt_top whole at the layout sizes, which synthesized to 223,939 cells and was too large to start. The miss stands with the figures in the results table. abt_tbase was laid out with its core at 12%, before units without macros went to 40%.
 - The full-size `make synth` figures (447,797 cells) predate the cuts to bufm and egate and have not been measured again.
 - The gate-level traffic run is in Verilator, so X during traffic is not checked, and the netlist is the synthesized one at the layout sizes and zero delay, not a routed one.

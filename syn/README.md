@@ -87,7 +87,7 @@ The total negative slack was 0 in every run.
 
 The wheel keeps its 2,048 slots because the slot table is one 2048x39 macro at either size, and fewer slots would also force smaller hold range reset values. 512 cells keep every cell-indexed RAM above 4,096 bits, so they stay macros instead of turning into flops.
 
-Even so, abt_top at these sizes synthesizes to 202,632 cells, 30 of them macros (measured by `make gates`, which synthesizes it). It had 279,131 before egate was cut down and 223,939 before egate's gate list first moved into flops. Most of the logic does not scale with the three sizes: egate's per-class gate datapaths, the CAM's compare logic and the wide datapath registers. So `make pnr` lays the block out unit by unit, each unit at the layout sizes from the same config and SDC. `bash syn/run_pnr.sh abt_stamp` lays out one unit in `build/pnr-stamp/`, and `make pnr` runs every unit in `PNR_UNITS`. The script copies `rtl/` and `syn/` into the build folder first, because the flow reads the config again at every step. The core is filled to 12% only, because the 2048x39 macro is 167 um tall. `LAYOUT_SIZES=1` reaches a unit run through `VERILOG_TOP_PARAMS`, and slang sets the parameters that the unit has and ignores the others.
+Even so, abt_top at these sizes synthesizes to 202,632 cells, 30 of them macros (measured by `make gates`, which synthesizes it). It had 279,131 before egate was cut down and 223,939 before egate's gate list first moved into flops. Most of the logic does not scale with the three sizes: egate's per-class gate datapaths, the CAM's compare logic and the wide datapath registers. So `make pnr` lays the block out unit by unit, each unit at the layout sizes from the same config and SDC. `bash syn/run_pnr.sh abt_stamp` lays out one unit in `build/pnr-stamp/`, and `make pnr` runs every unit in `PNR_UNITS`. The script copies `rtl/` and `syn/` into the build folder first, because the flow reads the config again at every step. A unit with macros (stamp, hold, bufm and egate) has its core filled to 12% only, because the 2048x39 macro is 167 um tall. The others are filled to 40%, which keeps their wires short. `LAYOUT_SIZES=1` reaches a unit run through `VERILOG_TOP_PARAMS`, and slang sets the parameters that the unit has and ignores the others.
 
 When the flow is done, the script reads its final report, the router's DRC report and log, and the figures that `pnr_report.tcl` takes from the final database with the extracted parasitics. It stops if any of these or any section in them is missing. A unit passes when every signal net is routed, the router leaves no DRC violation, and neither setup nor hold slack is negative at the WC or the BC corner.
 
@@ -111,20 +111,29 @@ The layout build does not contain the 14 2048x39 data macros per direction and t
 
 ### Results
 
-One unit has been signed off. `bash syn/run_pnr.sh abt_tbase` with `NUM_CORES=5` took 144 minutes on a machine shared with simulations and a second layout, most of it in three passes of detailed routing, and its script reports the layout as meeting sign-off at both corners. Slack is in picoseconds from the extracted parasitics of the final database, and the total negative slack was 0 in every column.
+Three units have been signed off. Each was laid out with `bash syn/run_pnr.sh <unit>`, and its script reports the layout as meeting sign-off at both corners. Slack is in picoseconds from the extracted parasitics of the final database, and the total negative slack was 0 in every column. abt_tbase was laid out with its core filled to 12%, before units without macros went to 40%, and has not been laid out again. parse and csr ran at 40%, side by side with the stamp run and with simulations on 8 cores (`NUM_CORES=4`), and took 106 and 72 minutes.
 
 | Unit | Standard cells | Macros | Standard cell area | Die area | Signal nets, unrouted | Router DRC violations | Setup WC | Setup BC | Hold WC | Hold BC |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `abt_tbase` | 18,566 | 0 | 2,468 um² | 18,301 um² | 21,154, 0 | 0 | +1,334.3 | +1,817.8 | +41.9 | +14.0 |
+| `abt_parse` | 12,303 | 0 | 1,793 um² | 4,409 um² | 12,584, 0 | 0 | +1,503.9 | +1,890.6 | +25.7 | +22.8 |
+| `abt_csr` | 21,757 | 0 | 2,832 um² | 6,454 um² | 24,918, 0 | 0 | +1,083.9 | +1,713.6 | +42.7 | +33.2 |
 
-Two more units reached global routing and were stopped in detailed routing, so the table below gives their figures after global routing. We took them on the global-route database (`5_1_grt.odb`) with parasitics estimated from the global routes, so they are no sign-off result. abt_seq was stopped in the first pass of detailed routing with 1,406 violations open, because the router had reached 15 GB and the machine was needed for the test suite. abt_stamp was stopped at the start of detailed routing on an earlier run, and its RTL has not changed since.
+abt_stamp went through the whole flow (`NUM_CORES=3`, 145 minutes) and misses sign-off on hold. Every net is routed and the router left no DRC violation, but hold slack is negative at both corners.
+
+| Unit | Standard cells | Macros | Standard cell area | Die area | Signal nets, unrouted | Router DRC violations | Setup WC | Setup BC | Hold WC | Hold BC |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `abt_stamp` | 19,510 | 1 (2048x39) | 2,598 um² | 48,126 um² | 20,254, 0 | 0 | +1,305.4 | +1,494.1 | -0.6 (TNS -0.6) | -12.6 (TNS -25.1) |
+
+The flow repairs hold before detailed routing, on estimated parasitics, and the extracted ones of the routed stamp leave a few paths short at BC. A hold margin for the flow's repair (`HOLD_SLACK_MARGIN`) or a post-route repair should close it, but neither has been run.
+
+abt_seq reached global routing on an earlier run and was stopped in detailed routing with 1,406 violations open, because the router had reached 15 GB. That run had its core at 12%. Its figures after global routing, with parasitics estimated from the global routes, are no sign-off result.
 
 | Unit | Cells after synthesis | Macros | Standard cells after global route | Setup WC | Setup BC | Hold WC | Hold BC | Time to global route |
 |---|---|---|---|---|---|---|---|---|
 | `abt_seq` | 31,730 | 0 | 40,878 | +814.7 | +1,465.6 | +84.2 | +37.9 | 1 h 44 min |
-| `abt_stamp` | 16,388 | 1 (2048x39) | 19,510 | +1,289.4 | +1,485.0 | +52.3 | +27.7 | 1 h 34 min |
 
-The other five units were not laid out. At the layout sizes `abt_hold` had 28,322 cells and 5 macros before its last changes, and `abt_bufm` has 20,188 cells and 9 macros. At full size `abt_egate` has 53,805 cells and 6 macros, which is past what one layout run takes here. `abt_parse` and `abt_csr` were not measured on their own.
+The other three units were not laid out. At full size `abt_hold` has 29,187 cells and 5 macros, and `abt_egate` 54,442 cells and 6 macros, which is past what one layout run takes here. At the layout sizes `abt_bufm` has 20,188 cells and 9 macros.
 
 ## Gate-level simulation
 
