@@ -541,7 +541,7 @@ top level by these tests:
    * - 3
      - no scheduled frame lost, drops only of best effort over quota
      - hop_line_rate, hop_line_rate_small, hop_line_rate_jumbo,
-       hop_sched_reserve, hop_sched_bunch (known)
+       hop_sched_reserve, hop_sched_bunch
    * - 4
      - order kept, and no frame held beyond MAX_HOLD plus one slot, with
        trim and 100 us steps while frames are held
@@ -753,9 +753,10 @@ tests are hop_constant_delay (264 s) and hop_time_changes (216 s).
        blocks with 131 scheduled frames queued behind them, largest
        release delay 2,632 cycles
    * - hop_sched_bunch
-     - fail (known)
-     - 38 of 3,001 scheduled frames refused by B's buffer, 19 at each of
-       the two aligned blocks inside the traffic. Bunches of 26 and 26
+     - fail with the former 1,570-cell reservation, now passes
+     - With 1,570 cells, 38 of 3,001 scheduled frames were refused by B's
+       buffer, 19 at each of the two aligned blocks inside the traffic.
+       With the reset value of 1,612 cells every frame is released. Bunches of 26 and 26
        frames at A, 52 and 51 frames queued behind B's aligned jumbos.
        Class 7 needs up to 1,610 cells by the model, 40 more than its
        reservation, and at least 145 cells were free
@@ -776,30 +777,32 @@ tests are hop_constant_delay (264 s) and hop_time_changes (216 s).
        window, one held back by the pending switch and sent in the new
        list's window, four sent before or across a switch
    * - gates_request_sweep
-     - fail (known)
-     - run with ``--only`` on plain and coverage builds: with the request
-       3, 2 or 1 clocks before X the waiting 8,000, 7,000 and 6,000-byte
-       frames start 97 ns after X and are on the wire up to 2,423, 1,619
-       and 817 ns after the switch into the closed gate. With the request
-       4 or more clocks before X they wait for the window 2 us after the
-       switch
+     - pass
+     - run with ``--only`` once egate paused selection after a change:
+       with the request at any clock before X, the waiting frame in the
+       closing case waits for the new list's window 2 us after the switch
+       (for example 8,000, 7,000 and 6,000 bytes with the request 3, 2
+       and 1 clocks before X start 2,070 ns after W). Before that change
+       those three frames started 97 ns after X and ran up to 2,423 ns
+       into the closed gate
    * - gates_entry_sweep
-     - fail (known)
-     - run with ``--only``: the same with the entry write 3, 2 or 1
-       clocks before X (8,000, 7,000 and 6,000 bytes, up to 2,422, 1,619
-       and 816 ns into the closed gate). From 4 clocks before X the frame
-       waits for the window 4 us after the switch
+     - pass
+     - run with ``--only``: the same with the entry write, and the frame
+       waits for the window 4 us after the switch (4,070 ns after W).
+       Before the change the write 3, 2 or 1 clocks before X let the frame
+       run up to 2,422 ns into the closed gate
    * - gates_switch_window, gates_switch_window_edge
      - pass
      - run with ``--only``: all 48 and 60 frames, best effort and held,
        start 86 to 88 ns after the switch, in the first window, also with
        the window exactly the need plus 32 ns
    * - gates_guard_edge
-     - fail (known)
-     - run with ``--only``: frames with S plus need 7, 3 or 2 ns before
-       the close start 1 cycle after S, but those 1 ns before and exactly
-       at the close wait for the next window (all seven lengths). Frames
-       after the close wait as they must
+     - pass
+     - run with ``--only``: frames with S plus need up to and exactly at
+       the close start 1 cycle after S, and those 1 to 7 ns after it wait
+       for the next window, for all seven lengths. Before egate took time
+       ahead and time left in the same clock, those 1 ns before and
+       exactly at the close waited for the next window
    * - gates_min_window, gates_gptp
      - pass
      - run with ``--only``: frames in a window of their need plus 32 ns
@@ -903,15 +906,15 @@ All five also pass against this tree with seed 2 (``+seed=2`` added to the
 test's plusargs).
 
 hop_sched_bunch and seq_timeout_load were run alone in the same way.
-hop_sched_bunch fails because the class-7 reservation of 1,570 cells does
-not cover frames that reach the sending end bunched behind a jumbo. The
+hop_sched_bunch failed while the class-7 reservation was 1,570 cells, which
+does not cover frames that reach the sending end bunched behind a jumbo. The
 model's peak of 1,610 cells is exact only up to the first refusal, because
 refused held frames stay in its count until the end of the run. With
 ``+class7_reserve=1610`` (R2E_QUOTA[7] written at B) the same run releases
 every scheduled frame at a model peak of 1,610 cells. The bunch moves
 7.39 us x 2.809 frames/us = 20.75 frames into the window that B must hold,
 so the reservation this case needs is 1,612 cells (805.6 frames in
-279.39 us). Run against a copy of the window model that takes the timeout
+279.39 us), which is now the reset value. Run against a copy of the window model that takes the timeout
 difference modulo 2^32 slices, seq_timeout_load fails on the 16 frames
 after the two loads, which that model expects to be duplicates.
 
