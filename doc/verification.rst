@@ -1134,11 +1134,10 @@ RAM macros may be excluded.
 Results
 ~~~~~~~
 
-``.ci/run`` was run in a fresh clone on a quiet machine with 8 cores. Its
-``make test`` step built the testbenches for coverage and ran the 139
-tests of the lists (138 passed, and hold_small_steps failed as the known
-issue it is listed as), and ``make coverage`` then reported from their
-data in a few seconds. The data of the failing test is included. A
+``.ci/run`` was run in a fresh clone on a machine with 8 cores, shared
+with a gate-level synthesis. Its ``make test`` step built the testbenches
+for coverage and ran the 166 tests of the lists, which all passed, and
+``make coverage`` then reported from their data in a few seconds. A
 coverage build used 28% more CPU time than a plain build on bufm_random
 (29.1 s against 22.7 s) when that was last measured.
 
@@ -1165,11 +1164,11 @@ coverage build used 28% more CPU time than a plain build on bufm_random
      - 205 of 205, 100%
      - 83 of 83, 100%
    * - hold
-     - 518 of 520, 99.6%
-     - 202 of 206, 98.1%
+     - 542 of 544, 99.6%
+     - 218 of 222, 98.2%
    * - egate
-     - 809 of 815, 99.3%
-     - 341 of 350, 97.4%
+     - 825 of 831, 99.3%
+     - 352 of 361, 97.5%
    * - csr
      - 647 of 647, 100%
      - 305 of 305, 100%
@@ -1177,8 +1176,8 @@ coverage build used 28% more CPU time than a plain build on bufm_random
      - 35 of 35, 100%
      - 26 of 26, 100%
    * - Total
-     - 3,324 of 3,332, 99.8%
-     - 1,433 of 1,447, 99.0%
+     - 3,364 of 3,372, 99.8%
+     - 1,460 of 1,474, 99.1%
 
 There are 16 exclusions: the three RAM macro models, five constant
 functions and the defaults of eight state cases. All 68 cover points of
