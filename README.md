@@ -161,7 +161,7 @@ they set one.
 | Hold model, three backward steps with two records and the floor live | no error, 1,670,344 states, 61 s | | `bash dv/model/run.sh hold_pipeline_records` |
 | Forward steps a few cycles apart right after a frame enters admission: 0.95, 1.95, 0.95 and 0.95 turns, three rounds | every frame held before the steps released, the last 2,351 to 3,124 cycles after them (limit 30,000) | | `make test` (hold_ahead_steps) |
 | Layout, unit by unit at the layout sizes (NumCells 512, NumSlots 2048, NumStreams 16), WC / BC with extracted parasitics | Signed off, every net routed and no router DRC violation: abt_tbase (18,566 cells) setup +1,334.3 / +1,817.8 ps, hold +41.9 / +14.0 ps; abt_parse (12,303 cells) setup +1,503.9 / +1,890.6 ps, hold +25.7 / +22.8 ps; abt_csr (21,757 cells) setup +1,083.9 / +1,713.6 ps, hold +42.7 / +33.2 ps. abt_stamp (19,510 cells, 1 macro) routed with no DRC violation, setup +1,305.4 / +1,494.1 ps, hold -0.6 / -12.6 ps. abt_seq reached global routing only (40,878 cells, estimated setup +814.7 / +1,465.6 ps, hold +84.2 / +37.9 ps). hold, bufm and egate not laid out | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr` (`bash syn/run_pnr.sh <unit>`) |
-| abt_top at the layout sizes, synthesized | 202,632 cells, 30 of them macros | | `make gates` |
+| abt_top at the layout sizes, synthesized | 199,359 cells, 30 of them macros | | `make gates` |
 | Gate level, reset from X (netlist in Icarus): control outputs known from the third reset cycle, ingress and APB held | 824 checks passed, 56 cycles | every control output known | `make gates` |
 | Gate level, one-block test with traffic both ways (netlist in Verilator) | 43 checks passed, 2,892 cycles, the same as the RTL | passes one top-level test | `make gates` |
 | Mutants of the table | 24 killed, 6 proved equivalent with eqy, 0 waived, of 30 rows | 30 killed, at most 2 waived | `make mutants` |

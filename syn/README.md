@@ -87,7 +87,7 @@ The total negative slack was 0 in every run.
 
 The wheel keeps its 2,048 slots because the slot table is one 2048x39 macro at either size, and fewer slots would also force smaller hold range reset values. 512 cells keep every cell-indexed RAM above 4,096 bits, so they stay macros instead of turning into flops.
 
-Even so, abt_top at these sizes synthesizes to 202,632 cells, 30 of them macros (measured by `make gates`, which synthesizes it). It had 279,131 before egate was cut down and 223,939 before egate's gate list first moved into flops. Most of the logic does not scale with the three sizes: egate's per-class gate datapaths, the CAM's compare logic and the wide datapath registers. So `make pnr` lays the block out unit by unit, each unit at the layout sizes from the same config and SDC. `bash syn/run_pnr.sh abt_stamp` lays out one unit in `build/pnr-stamp/`, and `make pnr` runs every unit in `PNR_UNITS`. The script copies `rtl/` and `syn/` into the build folder first, because the flow reads the config again at every step. A unit with macros (stamp, hold, bufm and egate) has its core filled to 12% only, because the 2048x39 macro is 167 um tall. The others are filled to 40%, which keeps their wires short. `LAYOUT_SIZES=1` reaches a unit run through `VERILOG_TOP_PARAMS`, and slang sets the parameters that the unit has and ignores the others.
+Even so, abt_top at these sizes synthesizes to 199,359 cells, 30 of them macros (measured by `make gates`, which synthesizes it). It had 202,632 before the last changes to hold and egate, 279,131 before egate was cut down and 223,939 before egate's gate list first moved into flops. Most of the logic does not scale with the three sizes: egate's per-class gate datapaths, the CAM's compare logic and the wide datapath registers. So `make pnr` lays the block out unit by unit, each unit at the layout sizes from the same config and SDC. `bash syn/run_pnr.sh abt_stamp` lays out one unit in `build/pnr-stamp/`, and `make pnr` runs every unit in `PNR_UNITS`. The script copies `rtl/` and `syn/` into the build folder first, because the flow reads the config again at every step. A unit with macros (stamp, hold, bufm and egate) has its core filled to 12% only, because the 2048x39 macro is 167 um tall. The others are filled to 40%, which keeps their wires short. `LAYOUT_SIZES=1` reaches a unit run through `VERILOG_TOP_PARAMS`, and slang sets the parameters that the unit has and ignores the others.
 
 When the flow is done, the script reads its final report, the router's DRC report and log, and the figures that `pnr_report.tcl` takes from the final database with the extracted parasitics. It stops if any of these or any section in them is missing. A unit passes when every signal net is routed, the router leaves no DRC violation, and neither setup nor hold slack is negative at the WC or the BC corner.
 
@@ -169,13 +169,13 @@ Measured with one `make gates` that synthesized the netlist of the current desig
 
 | Step | Result | Checks | Cycles | Wall time |
 |---|---|---|---|---|
-| Reset, RTL in Verilator | pass | 824 | 56 | 56 s |
-| Traffic both ways, RTL in Verilator | pass | 43 | 2,892 | 20 s |
-| Synthesis of abt_top at the layout sizes | 202,632 cells, 30 of them macros | | | 21 min, 0.8 GB peak |
-| Reset from X, netlist in Icarus | pass | 824 | 56 | 92 s, of which 52 s compiling |
-| Traffic both ways, netlist in Verilator | pass | 43 | 2,892 | 6.6 min (flatten 1.8 min, build 4.8 min) |
+| Reset, RTL in Verilator | pass | 824 | 56 | 274 s |
+| Traffic both ways, RTL in Verilator | pass | 43 | 2,892 | 23 s |
+| Synthesis of abt_top at the layout sizes | 199,359 cells, 30 of them macros | | | 17 min, 0.8 GB peak |
+| Reset from X, netlist in Icarus | pass | 824 | 56 | 60 s, of which 27 s compiling |
+| Traffic both ways, netlist in Verilator | pass | 43 | 2,892 | 6.2 min (flatten 1.3 min, build 4.9 min) |
 
-The whole target took 30 minutes, and the netlist took exactly as many cycles as the RTL. An earlier design (before egate was cut down) gave the same results with 279,131 cells, and seeds 2 to 4 passed on that netlist as well. The flattening and the Verilator front end each peak at about 3.7 GB, one after the other.
+The whole target took 27 minutes, and the netlist took exactly as many cycles as the RTL. An earlier design (before egate was cut down) gave the same results with 279,131 cells, and seeds 2 to 4 passed on that netlist as well. The flattening and the Verilator front end each peak at about 3.7 GB, one after the other.
 
 Both netlist checks were also run on faulty copies of that earlier netlist, outside the target. With `rst_n` high for the first 8 cycles, the reset testbench found every control output and `time_o` at X on the netlist. With one OR gate before the flop of `m_radio_tdata[12]` changed to an AND in the flattened netlist, the traffic testbench failed on every `m_radio` frame (5 errors).
 
