@@ -31,6 +31,11 @@ export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export MACRO_PLACE_HALO    = 2 2
+
+# Hold repair runs on estimated parasitics, and the extracted ones of a
+# routed unit came out up to 13 ps worse at BC, so repair aims 25 ps over zero
+export HOLD_SLACK_MARGIN   = 25
+
 export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.5
 
