@@ -44,6 +44,11 @@ export PLACE_DENSITY       = 0.5
 # machine, so make pnr lays out abt_top with fewer cells and streams.
 ifeq ($(LAYOUT_SIZES),1)
 export VERILOG_TOP_PARAMS  = NumCells 512 NumSlots 2048 NumStreams 16
+# seq keeps all 256 streams: its state RAM then maps onto macros, and
+# at 16 streams the same state in flops makes the unit larger.
+ifeq ($(DESIGN_NAME),abt_seq)
+export VERILOG_TOP_PARAMS  = NumStreams 256
+endif
 # The 2048x39 macro is 167 um tall, more than the core of a unit at 40%.
 # Units without macros keep 40% so their wires stay short.
 ifneq ($(filter $(DESIGN_NAME),abt_top abt_stamp abt_hold abt_bufm abt_egate),)
