@@ -33,6 +33,7 @@ module abt_csr
     input  abt_offset_t    tbase_sched_offset,
     input  abt_step_t      tbase_step,
     input  logic           tbase_csr_busy,
+    input  logic           tbase_csr_step_pending,
 
     // Unit configuration
     output abt_parse_cfg_t        csr_e2r_parse_cfg,
@@ -94,6 +95,7 @@ module abt_csr
 
   localparam int unsigned InitDoneBit = 0;
   localparam int unsigned TbaseBusyBit = 1;
+  localparam int unsigned StepPendingBit = 2;
   localparam int unsigned CounterClearBit = 0;
 
   typedef enum logic [1:0] {
@@ -166,9 +168,10 @@ module abt_csr
         global_refuse = 1'b1;
       end
       AddrStatus: begin
-        global_rdata[InitDoneBit]  = init_done;
-        global_rdata[TbaseBusyBit] = tbase_csr_busy;
-        global_refuse              = 1'b1;
+        global_rdata[InitDoneBit]    = init_done;
+        global_rdata[TbaseBusyBit]   = tbase_csr_busy;
+        global_rdata[StepPendingBit] = tbase_csr_step_pending;
+        global_refuse                = 1'b1;
       end
       AddrCtrl: ;
       default:  global_hit = 1'b0;
@@ -226,19 +229,20 @@ module abt_csr
   );
 
   abt_csr_time u_time (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .bus_valid         (bus_valid),
-      .bus_write         (req_q.write),
-      .bus_addr          (req_q.addr),
-      .bus_wdata         (req_q.wdata),
-      .bus_hit           (time_hit),
-      .bus_refuse        (time_refuse),
-      .bus_rdata         (time_rdata),
-      .csr_tbase_ctl     (csr_tbase_ctl),
-      .tbase_local_time  (tbase_local_time),
-      .tbase_sched_time  (tbase_sched_time),
-      .tbase_sched_offset(tbase_sched_offset)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .bus_valid             (bus_valid),
+      .bus_write             (req_q.write),
+      .bus_addr              (req_q.addr),
+      .bus_wdata             (req_q.wdata),
+      .bus_hit               (time_hit),
+      .bus_refuse            (time_refuse),
+      .bus_rdata             (time_rdata),
+      .csr_tbase_ctl         (csr_tbase_ctl),
+      .tbase_local_time      (tbase_local_time),
+      .tbase_sched_time      (tbase_sched_time),
+      .tbase_sched_offset    (tbase_sched_offset),
+      .tbase_csr_step_pending(tbase_csr_step_pending)
   );
 
   abt_csr_config #(

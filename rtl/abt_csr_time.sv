@@ -1,6 +1,7 @@
 // Time base registers of abt_csr. Wide commands are collected in staging
 // registers and committed by their highest word, which raises the command's
-// one-cycle strobe toward abt_tbase. Reading the low word of a live time
+// one-cycle strobe toward abt_tbase. A step or load is refused while an
+// earlier one waits in the time base. Reading the low word of a live time
 // copies its upper words into a snapshot for the following reads.
 module abt_csr_time
   import abt_pkg::*;
@@ -21,7 +22,8 @@ module abt_csr_time
     output abt_tbase_ctl_t csr_tbase_ctl,
     input  abt_time_t      tbase_local_time,
     input  abt_time_t      tbase_sched_time,
-    input  abt_offset_t    tbase_sched_offset
+    input  abt_offset_t    tbase_sched_offset,
+    input  logic           tbase_csr_step_pending
 );
 
   localparam int unsigned IncrW = 40;
@@ -62,6 +64,8 @@ module abt_csr_time
   logic read_en;
   logic readonly_addr;
   logic incr_zero;
+  logic step_addr;
+  logic step_waiting;
 
   assign write_en = bus_valid & bus_write & ~bus_refuse;
   assign read_en = bus_valid & ~bus_write;
@@ -72,10 +76,18 @@ module abt_csr_time
 
   logic [IncrFracW-1:0] incr_frac_stage_q;
 
-  assign incr_zero  = ({bus_wdata[IncrIntW-1:0], incr_frac_stage_q} == '0);
+  assign incr_zero = ({bus_wdata[IncrIntW-1:0], incr_frac_stage_q} == '0);
 
-  // Commands pass whatever the time base is doing; it orders them itself
-  assign bus_refuse = readonly_addr | ((bus_addr == AddrIncrInt) & incr_zero);
+  // The strobe flops cover a step or load that has left csr but does not
+  // yet show as pending in the time base
+  logic load_write_q;
+  logic step_write_q;
+
+  assign step_addr = (bus_addr == AddrLoadNsHi) | (bus_addr == AddrStepNsHi);
+  assign step_waiting = tbase_csr_step_pending | load_write_q | step_write_q;
+
+  assign bus_refuse = readonly_addr | ((bus_addr == AddrIncrInt) & incr_zero) |
+                      (step_addr & step_waiting);
 
   // Staging
   logic [FracW-1:0] load_frac_stage_q;
@@ -203,8 +215,6 @@ module abt_csr_time
   // Strobes, high in the cycle after the committing write
   logic incr_write_q;
   logic trim_write_q;
-  logic load_write_q;
-  logic step_write_q;
   logic slew_write_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

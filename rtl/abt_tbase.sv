@@ -1,21 +1,25 @@
 // Time base. Three skewed accumulators hold local time, schedule time and
 // the schedule offset, and local and schedule time advance by the effective
-// increment every cycle. Steps and loads go into local time first. Their
-// size is known three cycles later and then goes into schedule time if
-// forward or into the offset if backward, which is why all three exports
-// come from that later timeline. The trim multiply and the slew are small
-// sequential engines that only change the increment.
+// increment every cycle. A written step or load waits until hold and egate
+// are both ready and is then added to local time, reaching schedule time or
+// the offset three cycles later, which is why all three exports come from
+// that later timeline. The trim multiply and the slew only change the
+// increment and never wait.
 module abt_tbase
   import abt_pkg::*;
 (
     input  logic           clk,
     input  logic           rst_n,
     input  abt_tbase_ctl_t csr_tbase_ctl,
+    input  logic           hold_tbase_ready,
+    input  logic           egate_tbase_ready,
     output abt_time_t      tbase_local_time,
     output abt_time_t      tbase_sched_time,
     output abt_offset_t    tbase_sched_offset,
     output abt_step_t      tbase_step,
-    output logic           tbase_csr_busy
+    output logic           tbase_csr_busy,
+    output logic           tbase_step_busy,
+    output logic           tbase_csr_step_pending
 );
 
   localparam int unsigned IncrW = 40;
@@ -37,6 +41,14 @@ module abt_tbase
 
   // Command register
   abt_tbase_ctl_t ctl_q;
+  logic           step_pending_q;
+  logic           load_accept;
+  logic           step_accept;
+
+  // A step or load strobe that meets a pending one is dropped, so the
+  // pending value and its measured size stay put until the commit
+  assign load_accept = csr_tbase_ctl.load_write && !step_pending_q;
+  assign step_accept = csr_tbase_ctl.step_write && !csr_tbase_ctl.load_write && !step_pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -54,8 +66,8 @@ module abt_tbase
     end else begin
       ctl_q.incr_write <= csr_tbase_ctl.incr_write;
       ctl_q.trim_write <= csr_tbase_ctl.trim_write;
-      ctl_q.load_write <= csr_tbase_ctl.load_write;
-      ctl_q.step_write <= csr_tbase_ctl.step_write;
+      ctl_q.load_write <= load_accept;
+      ctl_q.step_write <= step_accept;
       ctl_q.slew_write <= csr_tbase_ctl.slew_write;
       if (csr_tbase_ctl.incr_write) begin
         ctl_q.incr <= csr_tbase_ctl.incr;
@@ -63,10 +75,10 @@ module abt_tbase
       if (csr_tbase_ctl.trim_write) begin
         ctl_q.trim <= csr_tbase_ctl.trim;
       end
-      if (csr_tbase_ctl.load_write) begin
+      if (load_accept) begin
         ctl_q.load_time <= csr_tbase_ctl.load_time;
       end
-      if (csr_tbase_ctl.step_write) begin
+      if (step_accept) begin
         ctl_q.step <= csr_tbase_ctl.step;
       end
       if (csr_tbase_ctl.slew_write) begin
@@ -281,25 +293,79 @@ module abt_tbase
     end
   end
 
-  // Local time
-  logic        [AccumW-1:0] local_value;
-  logic                     local_change_valid;
-  abt_offset_t              local_change;
-  logic                     local_adjust_valid;
+  // Waiting step or load
+  logic        size_known_q;
+  abt_offset_t pending_size_q;
+  logic        step_busy_q;
+  logic        apply_q;
+  logic        step_commit;
+  logic        local_change_valid;
+  logic        local_measure_valid;
+  abt_offset_t local_change;
 
-  assign local_adjust_valid = ctl_q.load_write || ctl_q.step_write;
+  assign step_commit = step_pending_q && size_known_q && hold_tbase_ready && egate_tbase_ready &&
+      !step_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_pending_q <= 1'b0;
+      size_known_q   <= 1'b0;
+    end else if (load_accept || step_accept) begin
+      step_pending_q <= 1'b1;
+      size_known_q   <= 1'b0;
+    end else begin
+      if (step_commit) begin
+        step_pending_q <= 1'b0;
+      end
+      if (ctl_q.step_write || local_measure_valid) begin
+        size_known_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_size_q <= '0;
+    end else if (ctl_q.step_write) begin
+      pending_size_q <= ctl_q.step;
+    end else if (local_measure_valid) begin
+      pending_size_q <= local_change;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apply_q     <= 1'b0;
+      step_busy_q <= 1'b0;
+    end else begin
+      apply_q <= step_commit;
+      if (step_commit) begin
+        step_busy_q <= 1'b1;
+      end else if (tbase_step.valid) begin
+        step_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // Local time. A load is first measured against local time and later
+  // added as a step of that size, so the time it waited is kept.
+  logic [AccumW-1:0] local_value;
+  logic              local_adjust_valid;
+
+  assign local_adjust_valid = ctl_q.load_write || apply_q;
 
   abt_tbase_accum u_local (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .incr         (incr_q),
-      .adjust_valid (local_adjust_valid),
-      .adjust_load  (ctl_q.load_write),
-      .adjust_negate(1'b0),
-      .adjust_value (ctl_q.load_write ? ctl_q.load_time : ctl_q.step),
-      .value        (local_value),
-      .change_valid (local_change_valid),
-      .change       (local_change)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .incr          (incr_q),
+      .adjust_valid  (local_adjust_valid),
+      .adjust_measure(ctl_q.load_write),
+      .adjust_negate (1'b0),
+      .adjust_value  (ctl_q.load_write ? ctl_q.load_time : pending_size_q),
+      .value         (local_value),
+      .change_valid  (local_change_valid),
+      .measure_valid (local_measure_valid),
+      .change        (local_change)
   );
 
   // Increment for the trailing accumulators
@@ -321,33 +387,37 @@ module abt_tbase
   logic                     offset_change_valid;
   abt_offset_t              sched_change;
   abt_offset_t              offset_change;
+  logic                     sched_measure_valid;
+  logic                     offset_measure_valid;
 
   assign change_backward = local_change[TimeW-1];
 
   abt_tbase_accum u_sched (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .incr         (incr_delay_q[AlignDelay-1]),
-      .adjust_valid (local_change_valid && !change_backward),
-      .adjust_load  (1'b0),
-      .adjust_negate(1'b0),
-      .adjust_value (local_change),
-      .value        (sched_value),
-      .change_valid (sched_change_valid),
-      .change       (sched_change)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .incr          (incr_delay_q[AlignDelay-1]),
+      .adjust_valid  (local_change_valid && !change_backward),
+      .adjust_measure(1'b0),
+      .adjust_negate (1'b0),
+      .adjust_value  (local_change),
+      .value         (sched_value),
+      .change_valid  (sched_change_valid),
+      .measure_valid (sched_measure_valid),
+      .change        (sched_change)
   );
 
   abt_tbase_accum u_offset (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .incr         ('0),
-      .adjust_valid (local_change_valid && change_backward),
-      .adjust_load  (1'b0),
-      .adjust_negate(1'b1),
-      .adjust_value (local_change),
-      .value        (offset_value),
-      .change_valid (offset_change_valid),
-      .change       (offset_change)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .incr          ('0),
+      .adjust_valid  (local_change_valid && change_backward),
+      .adjust_measure(1'b0),
+      .adjust_negate (1'b1),
+      .adjust_value  (local_change),
+      .value         (offset_value),
+      .change_valid  (offset_change_valid),
+      .measure_valid (offset_measure_valid),
+      .change        (offset_change)
   );
 
   // Local time delayed to meet the other two
@@ -362,17 +432,24 @@ module abt_tbase
   end
 
   // Exports
-  assign tbase_local_time   = local_delay_q[AlignDelay-1];
-  assign tbase_sched_time   = sched_value[AccumW-1:HiddenW];
-  assign tbase_sched_offset = offset_value[AccumW-1:HiddenW];
-  assign tbase_step.valid   = sched_change_valid || offset_change_valid;
-  assign tbase_step.size    = sched_change_valid ? sched_change : offset_change;
-  assign tbase_csr_busy     = (trim_state_q != TrimIdle) || slew_active_q;
+  assign tbase_local_time       = local_delay_q[AlignDelay-1];
+  assign tbase_sched_time       = sched_value[AccumW-1:HiddenW];
+  assign tbase_sched_offset     = offset_value[AccumW-1:HiddenW];
+  assign tbase_step.valid       = sched_change_valid || offset_change_valid;
+  assign tbase_step.size        = sched_change_valid ? sched_change : offset_change;
+  assign tbase_csr_busy         = (trim_state_q != TrimIdle) || slew_active_q;
+  assign tbase_step_busy        = step_busy_q;
+  assign tbase_csr_step_pending = step_pending_q;
 
   // Hidden bits are not exported
   logic unused_hidden;
 
   assign unused_hidden = ^{offset_value[HiddenW-1:0], sched_value[HiddenW-1:0],
                            local_value[HiddenW-1:0]};
+
+  // Only the local accumulator measures
+  logic unused_measure;
+
+  assign unused_measure = sched_measure_valid ^ offset_measure_valid;
 
 endmodule

@@ -2,9 +2,9 @@
 // 32-bit segments with registered carries, and each segment runs one cycle
 // behind the one below it, so no add spans more than 32 bits. Delayed copies
 // of the lower segments put a coherent value on the output three cycles
-// after the inputs. An adjustment either adds an 80-bit signed step or
-// replaces the upper 80 bits with a load value, and reports the change made
-// (a step is reported as given, even when it was added negated).
+// after the inputs. An adjustment either adds an 80-bit signed step, which
+// is reported as given even when it was added negated, or only measures
+// how far a load value lies from the upper 80 bits and reports that.
 module abt_tbase_accum
   import abt_pkg::*;
 #(
@@ -16,11 +16,12 @@ module abt_tbase_accum
     input  logic                     rst_n,
     input  logic        [ IncrW-1:0] incr,
     input  logic                     adjust_valid,
-    input  logic                     adjust_load,
+    input  logic                     adjust_measure,
     input  logic                     adjust_negate,
     input  abt_offset_t              adjust_value,
     output logic        [AccumW-1:0] value,
     output logic                     change_valid,
+    output logic                     measure_valid,
     output abt_offset_t              change
 );
 
@@ -29,7 +30,7 @@ module abt_tbase_accum
 
   typedef struct packed {
     logic        valid;
-    logic        load;
+    logic        measure;
     abt_offset_t value;
   } adjust_t;
 
@@ -51,16 +52,13 @@ module abt_tbase_accum
   logic [       SegW-1:0] seg0_q;
   logic [     CarryW-1:0] carry0_q;
   logic [SegW+CarryW-1:0] sum0;
-  logic [       SegW-1:0] base0;
   logic [      HiddenW:0] diff0;
   logic                   borrow0_q;
   logic [    HiddenW-1:0] change0_q;
 
-  assign step0 = (adjust_valid && !adjust_load) ? step_wide[SegW-1:0] : '0;
-  assign carry_in = adjust_valid && !adjust_load && adjust_negate;
-  assign base0    = (adjust_valid && adjust_load) ?
-      {adjust_value[HiddenW-1:0], seg0_q[HiddenW-1:0]} : seg0_q;
-  assign sum0     = (SegW + CarryW)'(base0) + (SegW + CarryW)'(incr[SegW-1:0]) +
+  assign step0 = (adjust_valid && !adjust_measure) ? step_wide[SegW-1:0] : '0;
+  assign carry_in = adjust_valid && !adjust_measure && adjust_negate;
+  assign sum0     = (SegW + CarryW)'(seg0_q) + (SegW + CarryW)'(incr[SegW-1:0]) +
       (SegW + CarryW)'(step0) + (SegW + CarryW)'(carry_in);
   assign diff0 = {1'b0, adjust_value[HiddenW-1:0]} - {1'b0, seg0_q[SegW-1:HiddenW]};
 
@@ -91,7 +89,7 @@ module abt_tbase_accum
       step1_wide_q <= '0;
       step2_wide_q <= '0;
     end else begin
-      adjust1_q    <= '{valid: adjust_valid, load: adjust_load, value: adjust_value};
+      adjust1_q    <= '{valid: adjust_valid, measure: adjust_measure, value: adjust_value};
       incr1_q      <= incr[IncrW-1:SegW];
       step1_wide_q <= step_wide[2*SegW-1:SegW];
       step2_wide_q <= step_wide[3*SegW-1:2*SegW];
@@ -102,15 +100,13 @@ module abt_tbase_accum
   logic [       SegW-1:0] seg1_q;
   logic [     CarryW-1:0] carry1_q;
   logic [SegW+CarryW-1:0] sum1;
-  logic [       SegW-1:0] base1;
   logic [         SegW:0] diff1;
   logic                   borrow1_q;
   logic [       SegW-1:0] change1_q;
   logic [    HiddenW-1:0] change0_d_q;
 
-  assign step1 = (adjust1_q.valid && !adjust1_q.load) ? step1_wide_q : '0;
-  assign base1 = (adjust1_q.valid && adjust1_q.load) ? adjust1_q.value[HiddenW+:SegW] : seg1_q;
-  assign sum1  = (SegW + CarryW)'(base1) + (SegW + CarryW)'(incr1_q) +
+  assign step1 = (adjust1_q.valid && !adjust1_q.measure) ? step1_wide_q : '0;
+  assign sum1  = (SegW + CarryW)'(seg1_q) + (SegW + CarryW)'(incr1_q) +
       (SegW + CarryW)'(step1) + (SegW + CarryW)'(carry0_q);
   assign diff1 = {1'b0, adjust1_q.value[HiddenW+:SegW]} - {1'b0, seg1_q} - (SegW + 1)'(borrow0_q);
 
@@ -146,18 +142,16 @@ module abt_tbase_accum
 
   // Segment 2 (nanoseconds 63:32), cycle 2
   logic [SegW-1:0] seg2_q;
-  logic [SegW-1:0] base2;
   logic [SegW-1:0] diff2;
 
-  assign step2 = (adjust2_q.valid && !adjust2_q.load) ? step2_q : '0;
-  assign base2 = (adjust2_q.valid && adjust2_q.load) ? adjust2_q.value[HiddenW+SegW+:SegW] : seg2_q;
+  assign step2 = (adjust2_q.valid && !adjust2_q.measure) ? step2_q : '0;
   assign diff2 = adjust2_q.value[HiddenW+SegW+:SegW] - seg2_q - SegW'(borrow1_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seg2_q <= '0;
     end else begin
-      seg2_q <= base2 + step2 + SegW'(carry1_q);
+      seg2_q <= seg2_q + step2 + SegW'(carry1_q);
     end
   end
 
@@ -183,12 +177,14 @@ module abt_tbase_accum
   // Change report, aligned with the value that first shows it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      change_valid <= 1'b0;
-      change       <= '0;
+      change_valid  <= 1'b0;
+      measure_valid <= 1'b0;
+      change        <= '0;
     end else begin
-      change_valid <= adjust2_q.valid;
+      change_valid  <= adjust2_q.valid && !adjust2_q.measure;
+      measure_valid <= adjust2_q.valid && adjust2_q.measure;
       if (adjust2_q.valid) begin
-        if (adjust2_q.load) begin
+        if (adjust2_q.measure) begin
           change <= {diff2, change1_q, change0_d_q};
         end else begin
           change <= adjust2_q.value;
