@@ -13,6 +13,7 @@ module abt_csr_checker
     input logic                                 pslverr,
     input logic                                 init_done,
     input abt_tbase_ctl_t                       csr_tbase_ctl,
+    input logic                                 tbase_csr_step_pending,
     input abt_parse_cfg_t                       csr_e2r_parse_cfg,
     input abt_parse_cfg_t                       csr_r2e_parse_cfg,
     input abt_quota_cfg_t                       csr_e2r_quota_cfg,
@@ -226,6 +227,14 @@ module abt_csr_checker
                    csr_qbv_ctl.cycle_time != '0)
   else $error("Qbv list length or cycle time out of range");
 
+  // A step or load leaves only when none waits in the time base or is on
+  // its way there
+  a_step_one_at_a_time :
+  assert property (csr_tbase_ctl.load_write || csr_tbase_ctl.step_write |-> $past(
+      !tbase_csr_step_pending && !csr_tbase_ctl.load_write && !csr_tbase_ctl.step_write
+  ))
+  else $error("step or load strobe while one is pending");
+
   a_tbase_limits :
   assert property (csr_tbase_ctl.incr != '0)
   else $error("zero increment");
@@ -284,6 +293,7 @@ bind abt_csr abt_csr_checker u_abt_csr_checker (
     .pslverr                  (pslverr),
     .init_done                (init_done),
     .csr_tbase_ctl            (csr_tbase_ctl),
+    .tbase_csr_step_pending   (tbase_csr_step_pending),
     .csr_e2r_parse_cfg        (csr_e2r_parse_cfg),
     .csr_r2e_parse_cfg        (csr_r2e_parse_cfg),
     .csr_e2r_quota_cfg        (csr_e2r_quota_cfg),

@@ -122,6 +122,7 @@ package csr_model_pkg;
     logic [79:0] sched_time;
     logic [79:0] sched_offset;
     bit          busy;
+    bit          step_pending;
     bit          oper_bank;
     bit          pending;
     bit          oper_valid;
@@ -160,6 +161,7 @@ package csr_model_pkg;
     logic    [63:0] local_snap;
     logic    [63:0] sched_snap;
     logic    [63:0] offset_snap;
+    longint         step_strobe_cycle;
 
     // Hold, seq, egress
     logic    [31:0] bridge_delay;
@@ -253,6 +255,7 @@ package csr_model_pkg;
       local_snap = '0;
       sched_snap = '0;
       offset_snap = '0;
+      step_strobe_cycle = -1000;
       bridge_delay = 300_000;
       max_hold = 400_000;
       late_tolerance = 10_000;
@@ -464,10 +467,13 @@ package csr_model_pkg;
     endfunction
 
     // Legality of a write to a mapped, writable address
-    function bit write_legal(logic [11:0] addr, logic [31:0] data, env_t env);
+    function bit write_legal(logic [11:0] addr, logic [31:0] data, env_t env, longint exec_cycle);
       int dir;
       int tclass;
       case (addr)
+        // A step or load waits in the time base, or its strobe is on the way
+        TBASE_LOAD_NS_HI, TBASE_STEP_NS_HI:
+        return !env.step_pending && step_strobe_cycle != exec_cycle;
         TBASE_INCR_INT: return {data[7:0], incr_frac_stage} != 0;
         MAX_HOLD: return 64'(data) + 64'(late_tolerance) <= 64'd523776;
         LATE_TOLERANCE: return 64'(max_hold) + 64'(data) <= 64'd523776;
@@ -493,7 +499,7 @@ package csr_model_pkg;
       rdata = '0;
       if (!mapped(addr)) return 1;
       if (write) begin
-        if (read_only(addr) || !write_legal(addr, data, env)) return 1;
+        if (read_only(addr) || !write_legal(addr, data, env, exec_cycle)) return 1;
         do_write(addr, data, env, exec_cycle);
         return 0;
       end
@@ -565,12 +571,14 @@ package csr_model_pkg;
         TBASE_LOAD_NS_HI: begin
           load_time = {data, load_lo_stage, load_frac_stage};
           expect_strobe(strobe_cycle, StrobeLoad, 128'(load_time));
+          step_strobe_cycle = strobe_cycle;
         end
         TBASE_STEP_FRAC: step_frac_stage = data[15:0];
         TBASE_STEP_NS_LO: step_lo_stage = data;
         TBASE_STEP_NS_HI: begin
           step = {data, step_lo_stage, step_frac_stage};
           expect_strobe(strobe_cycle, StrobeStep, 128'(step));
+          step_strobe_cycle = strobe_cycle;
         end
         TBASE_SLEW_FRAC: slew_frac_stage = data[15:0];
         TBASE_SLEW_NS: begin
@@ -675,7 +683,7 @@ package csr_model_pkg;
       end
       case (addr)
         ID: return 32'h4142_0100;
-        STATUS: return {30'b0, env.busy, 1'b1};
+        STATUS: return {29'b0, env.step_pending, env.busy, 1'b1};
         CTRL: return 0;
         IRQ_STATUS: return 32'(irq_status(exec_cycle));
         IRQ_ENABLE: return 32'(irq_enable);

@@ -38,6 +38,7 @@ module tb_csr;
   abt_offset_t                          tbase_sched_offset;
   abt_step_t                            tbase_step;
   logic                                 tbase_csr_busy;
+  logic                                 tbase_csr_step_pending;
   abt_parse_cfg_t                       csr_e2r_parse_cfg;
   abt_parse_cfg_t                       csr_r2e_parse_cfg;
   abt_quota_cfg_t                       csr_e2r_quota_cfg;
@@ -99,6 +100,7 @@ module tb_csr;
       .tbase_sched_offset       (tbase_sched_offset),
       .tbase_step               (tbase_step),
       .tbase_csr_busy           (tbase_csr_busy),
+      .tbase_csr_step_pending   (tbase_csr_step_pending),
       .csr_e2r_parse_cfg        (csr_e2r_parse_cfg),
       .csr_r2e_parse_cfg        (csr_r2e_parse_cfg),
       .csr_e2r_quota_cfg        (csr_e2r_quota_cfg),
@@ -169,9 +171,12 @@ module tb_csr;
     int     value;
   } pulse_t;
 
-  pulse_t        pulses           [$];
+  pulse_t        pulses            [$];
   bit            init_done_next;
   bit            busy_next;
+  int            step_wait_next;
+  int            step_pending_left;
+  bit            step_strobe_seen;
   bit            pending_next;
   bit            oper_bank_next;
   bit            oper_valid_next;
@@ -181,10 +186,10 @@ module tb_csr;
   logic   [11:0] r2e_free_prev;
   longint        release_cycle;
   bit            time_frozen;
-  logic   [65:0] env_table        [2] [256];
-  logic   [39:0] env_gates        [2] [ 64];
-  logic   [ 7:0] table_index_delay[2] [  2];
-  logic   [ 6:0] qbv_select_delay [2];
+  logic   [65:0] env_table         [2] [256];
+  logic   [39:0] env_gates         [2] [ 64];
+  logic   [ 7:0] table_index_delay [2] [  2];
+  logic   [ 6:0] qbv_select_delay  [2];
 
   // Moving times: every word of every value changes in every cycle
   function automatic logic [79:0] local_at(longint n);
@@ -359,6 +364,18 @@ module tb_csr;
     r2e_bufm_csr_free_cells = r2e_free_next;
     init_done = init_done_next;
     tbase_csr_busy = busy_next;
+
+    // The time base holds a step or load pending from the cycle after its
+    // strobe, here for step_wait_next cycles
+    if (!rst_n) begin
+      step_pending_left = 0;
+      step_strobe_seen  = 1'b0;
+    end else if (step_strobe_seen) begin
+      step_pending_left = step_wait_next;
+      step_strobe_seen  = 1'b0;
+    end
+    tbase_csr_step_pending = (step_pending_left > 0);
+    if (step_pending_left > 0) step_pending_left--;
     egate_csr_qbv_status.change_pending = pending_next;
     egate_csr_qbv_status.oper_bank = oper_bank_next;
     egate_csr_qbv_status.oper_valid = oper_valid_next;
@@ -425,6 +442,7 @@ module tb_csr;
       if (csr_tbase_ctl.trim_write) check_strobe(StrobeTrim, 128'(csr_tbase_ctl.trim));
       if (csr_tbase_ctl.load_write) check_strobe(StrobeLoad, 128'(csr_tbase_ctl.load_time));
       if (csr_tbase_ctl.step_write) check_strobe(StrobeStep, 128'(csr_tbase_ctl.step));
+      if (rst_n && (csr_tbase_ctl.load_write || csr_tbase_ctl.step_write)) step_strobe_seen = 1'b1;
       if (csr_tbase_ctl.slew_write) begin
         check_strobe(StrobeSlew, 128'({csr_tbase_ctl.slew_rate, csr_tbase_ctl.slew}));
       end
@@ -566,6 +584,7 @@ module tb_csr;
     env.sched_time    = tbase_sched_time;
     env.sched_offset  = tbase_sched_offset;
     env.busy          = tbase_csr_busy;
+    env.step_pending  = tbase_csr_step_pending;
     env.oper_bank     = egate_csr_qbv_status.oper_bank;
     env.pending       = egate_csr_qbv_status.change_pending;
     env.oper_valid    = egate_csr_qbv_status.oper_valid;
@@ -778,6 +797,10 @@ module tb_csr;
     release_cycle = 0;
     time_frozen = 1'b0;
     busy_next = 1'b0;
+    step_wait_next = 1;
+    step_pending_left = 0;
+    step_strobe_seen = 1'b0;
+    tbase_csr_step_pending = 1'b0;
     pending_next = 1'b0;
     oper_bank_next = 1'b0;
     oper_valid_next = 1'b0;
@@ -806,6 +829,7 @@ module tb_csr;
       "irq": test_irq();
       "init_wait": test_init_wait();
       "random": test_random();
+      "step_pending": test_step_pending();
       default: begin
         $display("ERROR: unknown test %s", test);
         errors++;

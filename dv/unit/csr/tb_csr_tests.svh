@@ -629,6 +629,8 @@ task automatic test_random();
       else rd(addr);
     end else if (choice < 85) begin
       busy_next = ($urandom_range(0, 2) == 0);
+      step_wait_next = $urandom_range(0, 3) == 0 ? int'($urandom_range(1, 2)) :
+          int'($urandom_range(1, 40));
       pending_next = ($urandom_range(0, 2) == 0);
       oper_bank_next = 1'($urandom);
       oper_valid_next = 1'($urandom);
@@ -648,4 +650,113 @@ task automatic test_random();
   pending_next = 1'b0;
   idle(4);
   read_all();
+endtask
+
+// STATUS.STEP_PENDING and the refusal of a second step or load
+task automatic test_step_pending();
+  logic [31:0] data;
+  longint strobes_before;
+  bit err;
+  do_reset(3, 0);
+
+  // With a short wait every step and load is taken
+  step_wait_next = 1;
+  write_reg(TBASE_STEP_NS_HI, 32'd0, err);
+  expect_err(1'b0, err, "step with a one-cycle wait");
+  write_reg(TBASE_LOAD_NS_HI, 32'd5, err);
+  expect_err(1'b0, err, "load right after a step that no longer waits");
+  read_reg(STATUS, data);
+  expect_equal("STATUS with nothing pending", 128'h1, 128'(data));
+
+  // A step that waits: the next strobing write is refused, consecutive or not
+  step_wait_next = 100_000;
+  wr(TBASE_STEP_FRAC, 32'h0000_4000);
+  wr(TBASE_STEP_NS_LO, 32'd1000);
+  strobes_before = strobe_count;
+  write_reg(TBASE_STEP_NS_HI, 32'd0, err);
+  expect_err(1'b0, err, "step that will wait");
+  write_reg(TBASE_STEP_NS_HI, 32'hFFFF_FFFF, err);
+  expect_err(1'b1, err, "second step in the next access");
+  write_reg(TBASE_LOAD_NS_HI, 32'd7, err);
+  expect_err(1'b1, err, "load while a step is pending");
+  read_reg(STATUS, data);
+  expect_equal("STATUS while a step is pending", 128'h5, 128'(data));
+  read_reg(TBASE_STEP_NS_HI, data);
+  expect_equal("step after a refused write", 128'd0, 128'(data));
+  read_reg(TBASE_STEP_NS_LO, data);
+  expect_equal("step low word after a refused write", 128'd1000, 128'(data));
+  read_reg(TBASE_LOAD_NS_HI, data);
+  expect_equal("load after a refused write", 128'd5, 128'(data));
+
+  // Staging words, trim, slew and increment are still taken
+  write_reg(TBASE_STEP_FRAC, 32'h0000_8000, err);
+  expect_err(1'b0, err, "step fraction while pending");
+  write_reg(TBASE_STEP_NS_LO, 32'd2000, err);
+  expect_err(1'b0, err, "step low word while pending");
+  write_reg(TBASE_LOAD_FRAC, 32'h0000_0001, err);
+  expect_err(1'b0, err, "load fraction while pending");
+  write_reg(TBASE_LOAD_NS_LO, 32'd3000, err);
+  expect_err(1'b0, err, "load low word while pending");
+  write_reg(TBASE_TRIM, 32'd256, err);
+  expect_err(1'b0, err, "trim while pending");
+  write_reg(TBASE_SLEW_NS, 32'd1, err);
+  expect_err(1'b0, err, "slew while pending");
+  write_reg(TBASE_INCR_INT, 32'd2, err);
+  expect_err(1'b0, err, "increment while pending");
+  idle(3);
+  expect_equal("strobes while pending", 128'(strobes_before + 4), 128'(strobe_count));
+  for (int i = 0; i < 20; i++) begin
+    write_reg($urandom_range(0, 1) ? TBASE_STEP_NS_HI : TBASE_LOAD_NS_HI, $urandom, err);
+    expect_err(1'b1, err, "strobing write while pending");
+    idle($urandom_range(0, 30));
+  end
+
+  // Once the wait ends the staged words go out with the next step
+  step_pending_left = 0;
+  idle(2);
+  read_reg(STATUS, data);
+  expect_equal("STATUS after the commit", 128'h1, 128'(data));
+  step_wait_next = 4;
+  write_reg(TBASE_STEP_NS_HI, 32'd0, err);
+  expect_err(1'b0, err, "step after the wait");
+  expect_equal("step with the staged words", 128'(80'h0000_0000_0000_07D0_8000),
+               128'(csr_tbase_ctl.step));
+  write_reg(TBASE_LOAD_NS_HI, 32'd9, err);
+  expect_err(1'b1, err, "load while a short wait runs");
+  idle(4);
+  write_reg(TBASE_LOAD_NS_HI, 32'd9, err);
+  expect_err(1'b0, err, "load after the short wait");
+  expect_equal("load with the staged words", 128'(80'h0000_0009_0000_0BB8_0001),
+               128'(csr_tbase_ctl.load_time));
+
+  // A load that waits refuses a load and a step
+  step_wait_next = 100_000;
+  idle(6);
+  write_reg(TBASE_LOAD_NS_HI, 32'd10, err);
+  expect_err(1'b0, err, "load that will wait");
+  write_reg(TBASE_LOAD_NS_HI, 32'd11, err);
+  expect_err(1'b1, err, "load while the last load waits");
+  write_reg(TBASE_STEP_NS_HI, 32'd10, err);
+  expect_err(1'b1, err, "step while a load waits");
+
+  // A reset clears the wait
+  do_reset(3, 0);
+  read_reg(STATUS, data);
+  expect_equal("STATUS after reset", 128'h1, 128'(data));
+  step_wait_next = 1;
+  write_reg(TBASE_STEP_NS_HI, 32'd1, err);
+  expect_err(1'b0, err, "step after reset");
+
+  // Random waits against random strobing writes
+  for (int i = 0; i < 400; i++) begin
+    step_wait_next = int'($urandom_range(1, 12));
+    case ($urandom_range(0, 5))
+      0: wr(TBASE_STEP_NS_HI, $urandom);
+      1: wr(TBASE_LOAD_NS_HI, $urandom);
+      2: wr(TBASE_STEP_NS_LO, $urandom);
+      3: rd(STATUS);
+      4: idle($urandom_range(0, 6));
+      default: wr(TBASE_TRIM, $urandom);
+    endcase
+  end
 endtask

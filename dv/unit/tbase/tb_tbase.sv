@@ -2,8 +2,12 @@
 module tb_tbase;
   import abt_pkg::*;
 
-  // Latencies from a command cycle to the first exported cycle it changes
-  localparam int StepLatency = 7;
+  // Latencies from a command cycle to the first exported cycle it changes,
+  // and from a commit to the step event
+  localparam int CommitLatency = 7;
+  localparam int StepKnown = 2;
+  localparam int LoadKnown = 5;
+  localparam int LoadShow = 7;
   localparam int SlewLatency = 10;
   localparam int TrimLatency = 72;
   localparam int TrimBusyLast = 64;
@@ -21,16 +25,24 @@ module tb_tbase;
   abt_offset_t sched_offset;
   abt_step_t step;
   logic busy;
+  logic hold_ready;
+  logic egate_ready;
+  logic step_busy;
+  logic step_pending;
 
   abt_tbase u_dut (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .csr_tbase_ctl     (ctl),
-      .tbase_local_time  (local_time),
-      .tbase_sched_time  (sched_time),
-      .tbase_sched_offset(sched_offset),
-      .tbase_step        (step),
-      .tbase_csr_busy    (busy)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .csr_tbase_ctl         (ctl),
+      .hold_tbase_ready      (hold_ready),
+      .egate_tbase_ready     (egate_ready),
+      .tbase_local_time      (local_time),
+      .tbase_sched_time      (sched_time),
+      .tbase_sched_offset    (sched_offset),
+      .tbase_step            (step),
+      .tbase_csr_busy        (busy),
+      .tbase_step_busy       (step_busy),
+      .tbase_csr_step_pending(step_pending)
   );
 
   initial clk = 1'b0;
@@ -48,12 +60,33 @@ module tb_tbase;
   logic [31:0] model_trim;
   logic [39:0] model_incr_trim;
 
-  // Pending events keyed by exported cycle
+  // Applied steps and loads keyed by the exported cycle of their event
   typedef struct {
     bit          load;
     logic [79:0] value;
   } adjust_event_t;
   adjust_event_t adjust_events[int];
+
+  // The step or load that waits for the readies. A load runs forward from
+  // the cycle in which it would have shown without waiting.
+  typedef struct {
+    bit          active;
+    bit          load;
+    logic [79:0] value;
+    int          strobe_cycle;
+  } waiting_t;
+  waiting_t waiting;
+
+  typedef struct {
+    int          show_cycle;
+    logic [79:0] value;
+    logic [95:0] run;
+  } load_run_t;
+  load_run_t loads_running[$];
+  int last_commit;
+  int commits_seen;
+  int ignored_seen;
+  int wait_cycles_max;
 
   typedef struct {
     int          write_cycle;
@@ -156,13 +189,33 @@ module tb_tbase;
     incr = model_incr_trim + 40'(adjust);
     incr_wide = 96'(incr);
 
+    foreach (loads_running[i]) begin
+      if (cycle == loads_running[i].show_cycle) begin
+        loads_running[i].run = {loads_running[i].value, model_local[15:0]} + incr_wide;
+      end else if (cycle > loads_running[i].show_cycle) begin
+        loads_running[i].run = loads_running[i].run + incr_wide;
+      end
+    end
+
     expect_step = 0;
     expect_size = '0;
     if (adjust_events.exists(cycle)) begin
       expect_step = 1;
       if (adjust_events[cycle].load) begin
-        expect_size = adjust_events[cycle].value - model_local[95:16];
-        model_local = {adjust_events[cycle].value, model_local[15:0]} + incr_wide;
+        logic [95:0] change;
+        load_run_t applied;
+        applied = loads_running.pop_front();
+        if (cycle <= applied.show_cycle) begin
+          errors++;
+          $display("ERROR: model applies a load at cycle %0d before it runs", cycle);
+        end
+        change = applied.run - (model_local + incr_wide);
+        if (change[15:0] != 0) begin
+          errors++;
+          $display("ERROR: model load change %h has hidden bits", change);
+        end
+        expect_size = change[95:16];
+        model_local = applied.run;
         loads_seen++;
       end else begin
         expect_size = adjust_events[cycle].value;
@@ -199,6 +252,51 @@ module tb_tbase;
     end
   endtask
 
+  // Handshake of the waiting step for the current cycle: pending and busy
+  // as the ports should show them, then the commit if the readies allow it
+  function automatic bit step_busy_at(int k);
+    return last_commit >= 0 && k > last_commit && k <= last_commit + CommitLatency;
+  endfunction
+
+  task automatic handshake_cycle();
+    bit expect_pending;
+    int known;
+    expect_pending = waiting.active && cycle > waiting.strobe_cycle;
+    if (step_pending !== expect_pending) begin
+      errors++;
+      if (errors < 20)
+        $display(
+            "ERROR: step pending at cycle %0d expected %0d seen %0d",
+            cycle,
+            expect_pending,
+            step_pending
+        );
+    end
+    if (step_busy !== step_busy_at(cycle)) begin
+      errors++;
+      if (errors < 20)
+        $display(
+            "ERROR: step busy at cycle %0d expected %0d seen %0d",
+            cycle,
+            step_busy_at(
+                cycle
+            ),
+            step_busy
+        );
+    end
+    if (!expect_pending) return;
+    known = waiting.strobe_cycle + (waiting.load ? LoadKnown : StepKnown);
+    if (cycle >= known && hold_ready && egate_ready && !step_busy_at(cycle)) begin
+      adjust_events[cycle+CommitLatency] = '{load: waiting.load, value: waiting.value};
+      if (cycle - waiting.strobe_cycle > wait_cycles_max) begin
+        wait_cycles_max = cycle - waiting.strobe_cycle;
+      end
+      last_commit = cycle;
+      commits_seen++;
+      waiting.active = 0;
+    end
+  endtask
+
   // Count at the edge, sample in the middle of the cycle
   int total_cycles;
 
@@ -228,6 +326,7 @@ module tb_tbase;
       end else begin
         model_cycle();
       end
+      handshake_cycle();
     end
   end
 
@@ -248,17 +347,29 @@ module tb_tbase;
     end
   endtask
 
-  // Each command sets its strobe for the current cycle and books the model
+  // Each command sets its strobe for the current cycle and books the model.
+  // A step or load that meets a pending one is dropped, and a load beats a
+  // step in the same cycle.
   task automatic cmd_step(logic [79:0] value);
     ctl.step_write = 1;
     ctl.step = value;
-    if (!ctl.load_write) adjust_events[cycle+StepLatency] = '{load: 0, value: value};
+    if (waiting.active) begin
+      ignored_seen++;
+      return;
+    end
+    waiting = '{active: 1, load: 0, value: value, strobe_cycle: cycle};
   endtask
 
   task automatic cmd_load(logic [79:0] value);
     ctl.load_write = 1;
-    ctl.load_time = value;
-    adjust_events[cycle+StepLatency] = '{load: 1, value: value};
+    ctl.load_time  = value;
+    if (waiting.active && waiting.strobe_cycle != cycle) begin
+      ignored_seen++;
+      return;
+    end
+    if (waiting.active) ignored_seen++;
+    waiting = '{active: 1, load: 1, value: value, strobe_cycle: cycle};
+    loads_running.push_back('{show_cycle: cycle + LoadShow, value: value, run: '0});
   endtask
 
   task automatic book_trim();
@@ -300,11 +411,51 @@ module tb_tbase;
   task automatic wait_idle();
     int guard = 0;
     tick(2);
-    while (busy && guard < 200000) begin
+    while ((busy || waiting.active || step_busy) && guard < 200000) begin
       tick();
       guard++;
     end
     tick(TrimLatency);
+  endtask
+
+  // Readies: both high, one or both held low, or random in every cycle
+  typedef enum int {
+    ReadyHigh,
+    ReadyHoldLow,
+    ReadyEgateLow,
+    ReadyBothLow,
+    ReadyToggle,
+    ReadyMostly
+  } ready_mode_e;
+  ready_mode_e ready_mode;
+
+  always @(posedge clk) begin
+    #1;
+    unique case (ready_mode)
+      ReadyHigh: {hold_ready, egate_ready} = 2'b11;
+      ReadyHoldLow: {hold_ready, egate_ready} = 2'b01;
+      ReadyEgateLow: {hold_ready, egate_ready} = 2'b10;
+      ReadyBothLow: {hold_ready, egate_ready} = 2'b00;
+      ReadyToggle: {hold_ready, egate_ready} = 2'($urandom);
+      default: begin
+        hold_ready  = $urandom_range(0, 9) != 0;
+        egate_ready = $urandom_range(0, 9) != 0;
+      end
+    endcase
+  end
+
+  // Cycle of the last step event, for the latency checks
+  int last_event;
+
+  always @(negedge clk) begin
+    if (rst_n && step.valid) last_event = cycle;
+  end
+
+  task automatic expect_event_at(string what, int expected);
+    if (last_event != expected) begin
+      errors++;
+      $display("ERROR: %s event expected at cycle %0d seen %0d", what, expected, last_event);
+    end
   endtask
 
   // Watchdog
@@ -320,6 +471,10 @@ module tb_tbase;
     #3;
     rst_n = 0;
     adjust_events.delete();
+    waiting.active = 0;
+    loads_running.delete();
+    last_commit = -1;
+    last_event  = -1;
     trim_events.delete();
     trim_writes.delete();
     slews.delete();
@@ -342,6 +497,10 @@ module tb_tbase;
     model_base = IncrReset;
     model_trim = 0;
     model_incr_trim = IncrReset;
+    waiting.active = 0;
+    last_commit = -1;
+    last_event = -1;
+    ready_mode = ReadyHigh;
     ctl = '0;
     rst_n = 0;
     repeat (3) @(posedge clk);
@@ -389,7 +548,7 @@ module tb_tbase;
     cmd_step(ns(12345));
     tick(20);
 
-    // Back-to-back adjustments, one per cycle
+    // Adjustments one per cycle: all but the first meet a pending one
     cmd_step(ns(3));
     tick();
     cmd_load({64'h0000_0002_FFFF_FFFF, 16'hFFF0});
@@ -398,6 +557,101 @@ module tb_tbase;
     tick();
     cmd_load({64'h0000_0002_FFFF_FFFA, 16'h0});
     tick(20);
+
+    $display("phase handshake at cycle %0d", cycle);
+    // With both readies high a step commits two cycles after its strobe
+    // and a load five, and the event follows the commit by seven cycles
+    begin
+      int strobe;
+      strobe = cycle;
+      cmd_step(ns(40));
+      tick(30);
+      expect_event_at("step with readies high", strobe + StepKnown + CommitLatency);
+      strobe = cycle;
+      cmd_load({64'd7_000_000, 16'h0});
+      tick(30);
+      expect_event_at("load with readies high", strobe + LoadKnown + CommitLatency);
+    end
+
+    // Either ready low holds a step back, both high let it through
+    begin
+      ready_mode_e lows[3] = '{ReadyHoldLow, ReadyEgateLow, ReadyBothLow};
+      foreach (lows[i]) begin
+        int release_cycle;
+        ready_mode = lows[i];
+        tick();
+        cmd_step(-ns(250 + i));
+        tick(300);
+        if (step_pending !== 1'b1 || last_event > cycle - 290) begin
+          errors++;
+          $display("ERROR: step with ready mode %s expected to wait", ready_mode.name());
+        end
+        ready_mode = ReadyHigh;
+        release_cycle = cycle;
+        tick(20);
+        expect_event_at("step released by the readies", release_cycle + CommitLatency);
+      end
+    end
+
+    // A load that waits 1,000 cycles keeps the time that passed meanwhile
+    ready_mode = ReadyHoldLow;
+    tick();
+    cmd_load({64'd9_000_000_000, 16'h1234});
+    tick(1000);
+    ready_mode = ReadyHigh;
+    tick(20);
+    if (local_time.ns < 64'd9_000_002_700 || local_time.ns > 64'd9_000_002_900) begin
+      errors++;
+      $display("ERROR: load after 1,000 cycles expected about 9,000,002,800 ns seen %0d",
+               local_time.ns);
+    end
+
+    // Readies toggling at random, steps and loads as soon as pending clears
+    ready_mode = ReadyToggle;
+    for (int i = 0; i < 200; i++) begin
+      int guard = 0;
+      while (waiting.active && guard < 100) begin
+        tick();
+        guard++;
+      end
+      if (i % 3 == 0) cmd_load({64'd12_000_000_000 + 64'(i) * 64'd77, 16'($urandom)});
+      else cmd_step(80'($signed({$urandom, 16'($urandom)})));
+      tick($urandom_range(1, 12));
+    end
+    ready_mode = ReadyHigh;
+    tick(40);
+
+    // A strobe in the commit cycle is dropped, one in the cycle after is kept
+    ready_mode = ReadyBothLow;
+    tick();
+    cmd_step(ns(11));
+    tick(10);
+    ready_mode = ReadyHigh;
+    cmd_step(ns(13));
+    tick();
+    cmd_step(ns(17));
+    tick(30);
+
+    // Reset while a step and then a load wait: neither is ever applied
+    ready_mode = ReadyBothLow;
+    tick();
+    cmd_step(ns(500));
+    tick(50);
+    reset_dut(2);
+    if (step_pending !== 1'b0 || step_busy !== 1'b0) begin
+      errors++;
+      $display("ERROR: after reset expected no pending step seen pending %b busy %b", step_pending,
+               step_busy);
+    end
+    ready_mode = ReadyHigh;
+    tick(100);
+    ready_mode = ReadyEgateLow;
+    cmd_load({64'd3_000_000, 16'h0});
+    tick(10);
+    reset_dut(3);
+    ready_mode = ReadyHigh;
+    tick(100);
+    ready_mode = ReadyMostly;
 
     $display("phase trim at cycle %0d", cycle);
     // Trim both signs and a new base increment
@@ -471,8 +725,14 @@ module tb_tbase;
             {16'($urandom_range(0, 1) ? 16'hFFFF : 16'h0), 16'($urandom_range(0, 3)), 16'($urandom)
             }, 24'($urandom_range(24'h01_0000, 24'hFF_FFFF)));
       end
+      if ($urandom_range(0, 199) == 0) begin
+        ready_mode = ready_mode_e'($urandom_range(ReadyHoldLow, ReadyBothLow));
+        tick($urandom_range(50, 400));
+        ready_mode = ReadyMostly;
+      end
       tick($urandom_range(0, 1) ? 1 : $urandom_range(1, 40));
     end
+    ready_mode = ReadyHigh;
     cmd_slew('0, '0);
     wait_idle();
 
@@ -500,12 +760,15 @@ module tb_tbase;
     $display("figures: cycles %0d, steps %0d, loads %0d, backward %0d", total_cycles, steps_seen,
              loads_seen, backward_seen);
     $display("figures: slew cycles %0d, trim changes %0d", slew_cycles_seen, trim_changes_seen);
+    $display("figures: commits %0d, dropped strobes %0d, longest wait %0d cycles", commits_seen,
+             ignored_seen, wait_cycles_max);
     if (adjust_events.size() != 0) begin
       errors++;
       $display("ERROR: adjustments left expected 0 seen %0d", adjust_events.size());
     end
     if (!synced || steps_seen < 100 || loads_seen < 50 || backward_seen < 50 ||
-        slew_cycles_seen < 1000 || trim_changes_seen < 10) begin
+        slew_cycles_seen < 1000 || trim_changes_seen < 10 || ignored_seen < 20 ||
+        wait_cycles_max < 900) begin
       errors++;
       $display("ERROR: coverage of commands too low");
     end
