@@ -170,4 +170,83 @@ zeros, which the far end always rejects because its version field is 0.
 On ``m_eth`` it sends one beat with tlast and the abort flag. Both are sent
 a few hundred cycles after the reset ends, before INIT_DONE rises.
 
+Time steps and loads
+--------------------
+
+Software changes the time with a load (TBASE_LOAD_NS_HI) or a step
+(TBASE_STEP_NS_HI). We apply each one alone, when the hold unit has fully
+taken up the step before it and egate's remainder engine is idle, so a
+written step or load can wait. The APB write completes as usual and
+STATUS.STEP_PENDING reads 1 while the step waits. A load or step written
+meanwhile is refused with ``pslverr`` and changes nothing, so software
+writes the next one once STEP_PENDING reads 0 or IRQ_STATUS.STEP is set.
+Trim, slew and increment writes never wait.
+
+With p the cycle in which ``pready`` of the committing write is high:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event
+     - Cycle
+   * - STEP_PENDING reads 1
+     - from p + 1
+   * - STEP_PENDING reads 0 again
+     - k + 1, where k is the commit cycle, at least p + 2 for a step and
+       p + 5 for a load
+   * - Step or load shows in ``time_o`` and the time registers, and
+       raises the STEP interrupt cause
+     - k + 7, so p + 9 for a step and p + 12 for a load when nothing
+       holds them back
+
+Note that STEP_PENDING clears six cycles before the step shows. Until the
+step shows, ``time_o``, LOCAL_TIME, SCHED_TIME and SCHED_OFFSET return the
+time without it, running at the current increment. A load is applied as
+its value plus the time that passed while it waited: in cycle k + 7
+``time_o`` equals the load value plus every increment from cycle p + 7 to
+k + 7. For example, a load of 9,000,000,000 ns written while the hold unit
+is busy for another 1,000 cycles shows as about 9,000,002,780 ns at the
+reset increment. The step's size on the STEP event is the change that was
+made, which for a load is the load value less the time it replaced.
+
+A step or load waits at most 13,500 cycles (37.5 us). The longest wait
+follows a step of two wheel turns (1 ms) or more, which the hold unit takes
+up with a sweep of its whole wheel, a queue of the frames that arrived
+meanwhile and a walk back to schedule time:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Part
+     - Cycles
+     - Basis
+   * - Sweep
+     - 9,100
+     - 3 cycles for each of 2,048 slots, 1 for each held frame (at most
+       2,048, one cell each) and 1 for each frame that joins the queue (at
+       most one every 10 cycles on radio ingress)
+   * - Queue
+     - 2,300
+     - 2 cycles for each queued frame, with new frames admitted between
+       them
+   * - Walk
+     - 1,850
+     - 3 cycles a slot from the restart slot (LATE_TOLERANCE and two
+       slots before the sweep began) to schedule time, 1 a frame, with
+       admissions between them
+   * - Handshake
+     - 10
+     - commit to event, and hold's ready
+
+The bound holds while egate takes every frame that hold releases as it
+comes, no queued frame overflows its slot (each that does adds 3 cycles),
+no Qbv change request is written (each adds up to 200 cycles of egate's
+remainder engine), and LATE_TOLERANCE is at its reset value of 10 us. Each
+further 256 ns of LATE_TOLERANCE adds about 4 cycles.
+
+A reset clears a pending step or load. It is never applied, and software
+writes it again after INIT_DONE.
+
 .. include:: registers.rst

@@ -31,7 +31,9 @@ had not executed changes nothing.
 * an address that is not in the map, or not a multiple of 4,
 * a write to a read-only register,
 * a write of a value that the hardware cannot honour (each table gives the
-  legal range).
+  legal range),
+* a write to TBASE_LOAD_NS_HI or TBASE_STEP_NS_HI while a step or load is
+  pending.
 
 A write that ends with ``pslverr`` changes nothing, not even a staging
 register. Reads have no side effect except the snapshot described below,
@@ -133,6 +135,12 @@ Global registers
      - RO
      - 0
      - A trim multiply or a slew is in progress in the time base.
+   * -
+     -
+     - 2 STEP_PENDING
+     - RO
+     - 0
+     - A written step or load waits in the time base for hold and egate.
    * - 0x008
      - CTRL
      - 0 COUNTER_CLEAR
@@ -244,7 +252,8 @@ step both raise ``tbase_step`` (the step applied interrupt).
      - 31:0
      - RW commit
      - 0
-     - Time to load, ns 63:32. The write strobes ``load_write``.
+     - Time to load, ns 63:32. The write strobes ``load_write``. Refused
+       while a step or load is pending.
    * - 0x120
      - TBASE_STEP_FRAC
      - 15:0
@@ -263,7 +272,8 @@ step both raise ``tbase_step`` (the step applied interrupt).
      - RW commit
      - 0
      - Signed step, ns 63:32 (two's complement over all 80 bits). The
-       write strobes ``step_write``.
+       write strobes ``step_write``. Refused while a step or load is
+       pending.
    * - 0x130
      - TBASE_SLEW_FRAC
      - 15:0
@@ -309,11 +319,21 @@ step both raise ``tbase_step`` (the step applied interrupt).
      - Signed offset between schedule time and local time, read the same
        way.
 
-STATUS.TBASE_BUSY is there for software. abt_csr passes every command to
-the time base whatever its state, and the time base section states what
-happens when a command meets a slew, a trim multiply or another command.
-Software that wants one command to finish before the next waits for BUSY
-to clear.
+A step or load is applied only when hold and egate are both ready for it,
+as the interface section on steps describes. STATUS.STEP_PENDING is set
+from the cycle after ``pready`` of the committing write until the step is
+applied, and the next step or load must wait for it to clear. While it is
+set, a write to TBASE_LOAD_NS_HI or TBASE_STEP_NS_HI is refused with
+``pslverr`` and changes nothing. The same holds for a write that executes
+while the strobe of the previous one is still on its way to the time base,
+although with one wait state per access a second write never executes that
+early. The staging words can be written while a step waits, so software can
+prepare the next step and commit it once STEP_PENDING reads 0.
+
+STATUS.TBASE_BUSY is there for software too. Trim, slew and increment
+writes pass whatever the time base is doing, and the time base section
+states what happens when one meets a slew or a trim multiply. Software
+that wants one of them to finish before the next waits for BUSY to clear.
 
 Hold, sequence and egress
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -959,11 +979,17 @@ register access meets activity on the same state in abt_csr are:
    * - Stream-table write during a lookup
      - The entry is written whole in one cycle, the parse unit states
        what the lookup sees.
-   * - Time command while the time base is busy, or a load while a step
-       is still on its way through the time base
+   * - Trim, slew or increment write while the time base is busy or a
+       step is pending
      - Passed on. One APB write gives at most one strobe, so two commands
        never share a cycle and arrive at least three cycles apart. The
        time base states the outcome.
+   * - Load or step while a step or load is pending, or while its strobe
+       is on its way to the time base (including consecutive accesses)
+     - Refused with ``pslverr``. The pending one is applied as written,
+       and the committed value and the staging words stay as they were.
+   * - Staging word of a load or step while one is pending
+     - Taken. It goes out with the next committing write.
    * - Qbv change request or entry write while a switch is pending
      - Passed on with its strobe, egate states the outcome.
    * - Counter or status read in the cycle in which an event is added

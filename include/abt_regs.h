@@ -16,6 +16,7 @@
 #define ABT_ID_VALUE                0x41420100u
 #define ABT_STATUS_INIT_DONE        (1u << 0)
 #define ABT_STATUS_TBASE_BUSY       (1u << 1)
+#define ABT_STATUS_STEP_PENDING     (1u << 2)
 #define ABT_CTRL_COUNTER_CLEAR      (1u << 0)
 
 #define ABT_IRQ_E2R_DROP            (1u << 0)

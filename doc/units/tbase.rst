@@ -35,6 +35,14 @@ Ports
      - ``abt_tbase_ctl_t``
      - Commands. Each value is read only in the cycle its write strobe is
        high.
+   * - ``hold_tbase_ready``
+     - in
+     - 1
+     - Hold can take a step event.
+   * - ``egate_tbase_ready``
+     - in
+     - 1
+     - Egate's remainder engine is idle.
    * - ``tbase_local_time``
      - out
      - ``abt_time_t``
@@ -56,6 +64,15 @@ Ports
      - out
      - 1
      - A trim multiply or a slew is in progress.
+   * - ``tbase_step_busy``
+     - out
+     - 1
+     - From the cycle after a commit up to and including the cycle of its
+       step event.
+   * - ``tbase_csr_step_pending``
+     - out
+     - 1
+     - A step or load waits for its commit.
 
 All three times are registered and come from the same instant in every
 cycle, so ``tbase_sched_time - tbase_local_time == tbase_sched_offset``
@@ -88,7 +105,7 @@ There are three accumulators:
      - Adjustments
    * - local
      - effective increment
-     - every step (added) and load (replacement of the upper 80 bits)
+     - every committed step or load (added), and the measurement of a load
    * - schedule
      - the same increment, three cycles later
      - the size of a forward step or load
@@ -98,10 +115,12 @@ There are three accumulators:
 
 A load has to find the size of its change, and the sign of that size is
 known only when segment 2 has been compared, three cycles after the load
-went into segment 0. This is why the schedule and offset accumulators run
-three cycles behind the local one, and why local time goes through three
-more registers before it is exported. Everything that leaves the unit is
-taken from this later timeline.
+went into segment 0. The same holds for a step, since its size goes to
+schedule time or the offset by its sign from the local accumulator's
+change report. This is why the schedule and offset accumulators run three
+cycles behind the local one, and why local time goes through three more
+registers before it is exported. Everything that leaves the unit is taken
+from this later timeline.
 
 Effective increment
 ^^^^^^^^^^^^^^^^^^^
@@ -158,11 +177,14 @@ change the increment.
 Steps and loads
 ^^^^^^^^^^^^^^^
 
-A step adds its signed 80-bit size to local time. A load replaces the
-exported 80 bits of local time with the load value and keeps the hidden
-bits, which makes it exactly a step of (load value - local time), where
-local time is the value shown in the cycle before the load takes effect.
-Both are handled the same way after that:
+A step adds its signed 80-bit size to local time. A load sets the exported
+80 bits of local time and keeps the hidden bits. We turn a load into a step
+as soon as it arrives: the local accumulator measures the load value
+against local time (the same skewed subtract that a direct load would use,
+without changing the value) and keeps the difference as the pending size.
+When the load is later committed, that difference is added like any step,
+so the time that passed while it waited is kept. Both are handled the same
+way after that:
 
 * A forward step (size bit 79 clear, including a size of zero) is added to
   schedule time too. The offset does not change.
@@ -185,6 +207,37 @@ ns to just above 0 is a small forward step. The offset is never negative as
 long as the sum of the magnitudes of all backward steps since reset stays
 below 2^63 ns.
 
+Waiting for hold and egate
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Hold and egate must never see a step while they are still taking up the one
+before, so a step or load waits in the unit until both can take it. A
+strobe sets ``tbase_csr_step_pending`` in the next cycle. The step is
+committed in the first cycle in which all of these hold:
+
+* ``tbase_csr_step_pending`` is high and the size is known (from the cycle
+  after the strobe for a step, four cycles after it for a load, once the
+  measurement is back),
+* ``hold_tbase_ready`` and ``egate_tbase_ready`` are both high,
+* ``tbase_step_busy`` is low.
+
+The commit clears ``tbase_csr_step_pending`` and raises ``tbase_step_busy``
+in the next cycle, and the size enters the local accumulator in that cycle
+as well. The step event follows 7 cycles after the commit and is the last
+cycle of ``tbase_step_busy``. Hold and egate can therefore treat a rising
+``tbase_step_busy`` as notice that an event is on its way, and nothing that
+they do after the commit cycle can reach the step.
+
+Trim, slew and increment writes never wait. A step or load strobe that
+arrives while one is pending is dropped. abt_csr refuses the write that
+would send it, so this only happens when the unit is driven directly.
+
+While a step waits, every export runs on without it. For a load, the value
+shown with the step event is the load value plus every increment from the
+cycle in which the load would have shown without waiting (c + 7 below) up
+to the event. For example, a load of 9,000,000,000 ns that waits 1,000
+cycles at the nominal increment shows as about 9,000,002,780 ns.
+
 Latency
 ^^^^^^^
 
@@ -196,9 +249,13 @@ A command strobe in cycle c acts on the exported values as follows.
 
    * - Command
      - Effect
-   * - ``step_write``, ``load_write``
-     - First shown in cycle c + 7, with ``tbase_step.valid`` in the same
-       cycle.
+   * - ``step_write``
+     - ``tbase_csr_step_pending`` from c + 1. Committed in cycle k >= c + 2
+       once the readies allow it, first shown with ``tbase_step.valid`` in
+       cycle k + 7, so c + 9 with both readies high.
+   * - ``load_write``
+     - As a step, but committed in cycle k >= c + 5, so first shown in
+       c + 12 with both readies high.
    * - ``slew_write``
      - The first adjusted increment is the difference between cycles
        c + 9 and c + 10. A slew of n cycles has its last adjustment in the
@@ -211,13 +268,16 @@ A command strobe in cycle c acts on the exported values as follows.
        High from cycle c + 2 to c + 1 + n for a slew of n cycles. A slew
        with a zero offset or a zero rate does not raise it. Steps and
        loads never raise it.
+   * - ``tbase_step_busy``
+     - High from cycle k + 1 to k + 7 after a commit in cycle k.
 
 Commands that meet
 ^^^^^^^^^^^^^^^^^^
 
 Every command goes through one registered stage, so any mix of strobes in
-one cycle and any strobe in any cycle is accepted. Where commands meet on
-the same state the outcome is:
+one cycle and any strobe in any cycle is accepted, except for steps and
+loads that meet a pending one. Where commands meet on the same state the
+outcome is:
 
 .. list-table::
    :header-rows: 1
@@ -226,12 +286,14 @@ the same state the outcome is:
    * - Case
      - Outcome
    * - Load and step in the same cycle
-     - The load is applied and the step is discarded. One step event is
-       raised, for the load.
-   * - Loads and steps in consecutive cycles
-     - Each is applied in order, one per cycle, each with its own step
-       event. A load's size is measured against local time including every
-       earlier step, even one that is not yet exported.
+     - The load is taken and the step is dropped.
+   * - Step or load while one is pending, up to and including its commit
+       cycle
+     - Dropped. One cycle after the commit a new one is taken, and it waits
+       at least until the earlier event has been raised.
+   * - Load measured while an earlier step has been committed but not yet
+       shown
+     - The measurement includes that step.
    * - Trim and increment writes in the same cycle
      - One multiply with both new values.
    * - Trim or increment write up to 63 cycles after another
@@ -253,7 +315,8 @@ Reset
 
 Reset clears every time and the offset to zero, sets the base and effective
 increment to 0x02_C71C_71C7, the trim to zero, and stops any slew or
-multiply. The exported times read zero until the sixth rising edge after
+multiply. A pending step or load is dropped and never applied, and
+``tbase_step_busy`` falls with the rest. The exported times read zero until the sixth rising edge after
 the reset is released, and one reset increment after that edge.
 
 Timing
@@ -268,8 +331,7 @@ The loops of the unit and their widest operation:
    * - Loop
      - Logic in one cycle
    * - accumulator segment
-     - three-operand 32-bit add plus a two-bit carry, a load multiplexer
-       in front
+     - three-operand 32-bit add plus a two-bit carry
    * - trim multiply segment
      - 32-bit add with a one-bit carry, operand gated by one multiplier
        bit
@@ -280,30 +342,48 @@ The loops of the unit and their widest operation:
 
 The 40-bit add of the effective increment, the 40-bit add or subtract of
 the trim result and the negations of the trim (32 bits) and the slew offset
-(48 bits) are all feed-forward between registers.
+(48 bits) are all feed-forward between registers. The commit is a gate of
+the two ready inputs and three flops, and it feeds a flop (the size enters
+the accumulator a cycle later), so the readies have a full cycle from
+hold and egate.
 
 Synthesized alone onto ASAP7 (slang front end, no ABC) and timed at the
 slow corner before placement with the block's SDC, the unit has about
 15,000 cells and a worst slack of +1.55 ns at 2.778 ns. The worst path is
-the carry of segment 1 in the schedule accumulator.
+the carry of segment 1 in the schedule accumulator. These figures were
+taken before the wait for hold and egate was added (about 90 flops and the
+removal of the load multiplexers) and have not been taken again.
 
 Verification
 ^^^^^^^^^^^^
 
 The unit test (``dv/unit/tbase``) compares the three exports, the step
-event and ``tbase_csr_busy`` with an exact model in every cycle. The model
+event, ``tbase_csr_busy``, ``tbase_step_busy`` and
+``tbase_csr_step_pending`` with an exact model in every cycle. The model
 keeps the time with 96-bit arithmetic on 128-bit integers, computes the
 trim with the formula above and the slew sequence from ``min(rate,
 remaining)``, and applies each command at the latency given above. It
-covers loads near the carry of ns bit 31 and near the 2^64 ns wrap, steps
-of both signs (including sizes past 2^62 ns), loads and steps in the same
-and in consecutive cycles, trims of both signs including the extreme
-values, base increments up to 0xFF_FFFF_FF00, slews of both signs through
-the high and low halves, a slew replacing another, a reset during a trim,
-slew and step, and 3,000 random commands. The checker bound to the unit
-asserts coherence, a non-negative offset, schedule time never running
-backward, offset changes only with step events, and bounded advance of
-local time between steps.
+decides each commit from the readies that the testbench drives, and runs a
+waiting load forward by the model's own increments from cycle c + 7, so
+the waiting load is not checked against the measurement in the RTL.
+
+The test covers loads near the carry of ns bit 31 and near the 2^64 ns
+wrap, steps of both signs (including sizes past 2^62 ns), loads and steps
+in the same and in consecutive cycles, trims of both signs including the
+extreme values, base increments up to 0xFF_FFFF_FF00, slews of both signs
+through the high and low halves, a slew replacing another, a reset during
+a trim, slew and step, and 3,000 random commands with the readies mostly
+high and now and then low for up to 400 cycles. For the wait it checks the
+event at c + 9 and c + 12 with both readies high, a step held back by each
+ready and by both, a load that waits 1,000 cycles, 200 steps and loads
+with both readies random in every cycle, a strobe in the commit cycle and
+one in the cycle after, and a reset with a step and with a load pending.
+The checker bound to the unit asserts coherence, a non-negative offset,
+schedule time never running backward, offset changes only with step
+events, bounded advance of local time between steps, and for the wait that
+every commit saw both readies high and ``tbase_step_busy`` low, that a
+pending step stays pending while either ready is low, and that the event
+comes exactly 7 cycles after each commit and never otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -314,8 +394,9 @@ local time between steps.
      - Figures
    * - ``tbase_model``
      - pass
-     - 193,000 cycles, 761 steps, 451 loads, 641 backward, 151 increment
-       changes, 188,235 slew cycles
+     - 198,048 cycles, 643 steps, 355 loads, 545 backward, 148 increment
+       changes, 187,842 slew cycles, 999 commits, 567 strobes dropped as
+       pending, longest wait 1,000 cycles
    * - ``tbase_model_seed7``
      - pass
-     - same directed part, other random commands
+     - same directed part, other random commands (986 commits)
