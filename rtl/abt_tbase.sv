@@ -347,6 +347,9 @@ module abt_tbase
     end
   end
 
+  assign tbase_step_busy        = step_busy_q;
+  assign tbase_csr_step_pending = step_pending_q;
+
   // Local time. A load is first measured against local time and later
   // added as a step of that size, so the time it waited is kept.
   logic [AccumW-1:0] local_value;
@@ -432,14 +435,12 @@ module abt_tbase
   end
 
   // Exports
-  assign tbase_local_time       = local_delay_q[AlignDelay-1];
-  assign tbase_sched_time       = sched_value[AccumW-1:HiddenW];
-  assign tbase_sched_offset     = offset_value[AccumW-1:HiddenW];
-  assign tbase_step.valid       = sched_change_valid || offset_change_valid;
-  assign tbase_step.size        = sched_change_valid ? sched_change : offset_change;
-  assign tbase_csr_busy         = (trim_state_q != TrimIdle) || slew_active_q;
-  assign tbase_step_busy        = step_busy_q;
-  assign tbase_csr_step_pending = step_pending_q;
+  assign tbase_local_time   = local_delay_q[AlignDelay-1];
+  assign tbase_sched_time   = sched_value[AccumW-1:HiddenW];
+  assign tbase_sched_offset = offset_value[AccumW-1:HiddenW];
+  assign tbase_step.valid   = sched_change_valid || offset_change_valid;
+  assign tbase_step.size    = sched_change_valid ? sched_change : offset_change;
+  assign tbase_csr_busy     = (trim_state_q != TrimIdle) || slew_active_q;
 
   // Hidden bits are not exported
   logic unused_hidden;

@@ -1,6 +1,6 @@
 # m20: borrow0_q of abt_tbase_accum resets to 1. Its first value after reset
 # reaches borrow1_q and change1_q for one clock, and they are reported only
-# for a load adjustment, which is still in the reset pipeline then.
+# for the measurement of a load, which is still in the reset pipeline then.
 # The registers of that path are left unmatched so that the proof covers
 # the path as a whole.
 
