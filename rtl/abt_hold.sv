@@ -18,9 +18,11 @@ module abt_hold
     input  abt_hold_cfg_t csr_hold_cfg,
 
     // Time
-    input abt_time_t   tbase_sched_time,
-    input abt_offset_t tbase_sched_offset,
-    input abt_step_t   tbase_step,
+    input  abt_time_t   tbase_sched_time,
+    input  abt_offset_t tbase_sched_offset,
+    input  abt_step_t   tbase_step,
+    input  logic        tbase_step_busy,
+    output logic        hold_tbase_ready,
 
     // From seq
     input  logic      seq_hold_valid,
@@ -48,7 +50,6 @@ module abt_hold
   localparam int unsigned SlotShift = $clog2(SlotWidthNs);
   localparam int unsigned AbsW = SlotW + 3;
   localparam int unsigned KeyW = AbsW + SlotShift;
-  localparam int unsigned TurnNsW = SlotW + SlotShift;
   localparam int unsigned PtrW = $clog2(NumCells);
   localparam int unsigned InfoW = TimeW + 2 * CellW + LenW + ClassW + $bits(abt_flags_t) - CellW;
   localparam int unsigned SorterCountW = $clog2(NumSorterEntries + 1);
@@ -58,13 +59,14 @@ module abt_hold
   localparam logic [KeyW-1:0] LeadNs = KeyW'(SlotWidthNs / 2);
 
   // Time samples
-  abt_time_t               sched_q;
-  logic      [   KeyW-1:0] due_key_q;
-  logic                    giant_step_q;
-  logic                    turn_step_q;
-  logic                    forward_step_q;
-  logic      [TurnNsW-1:0] step_ns_q;
-  logic      [   AbsW-1:0] time_slot;
+  abt_time_t            sched_q;
+  logic      [KeyW-1:0] due_key_q;
+  logic                 giant_step_q;
+  logic                 turn_step_q;
+  logic                 forward_step_q;
+  logic                 any_step_q;
+  logic                 step_busy_q;
+  logic      [AbsW-1:0] time_slot;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -73,7 +75,8 @@ module abt_hold
       giant_step_q   <= 1'b0;
       turn_step_q    <= 1'b0;
       forward_step_q <= 1'b0;
-      step_ns_q      <= '0;
+      any_step_q     <= 1'b0;
+      step_busy_q    <= 1'b0;
     end else begin
       sched_q <= tbase_sched_time;
       due_key_q <= tbase_sched_time.ns[KeyW-1:0] + LeadNs;
@@ -82,7 +85,8 @@ module abt_hold
       // A forward step of a turn or more leaves every frame judged before it due
       turn_step_q <= tbase_step.valid && !tbase_step.size[79] && (|tbase_step.size[79:16+SlotW+SlotShift]);
       forward_step_q <= tbase_step.valid && !tbase_step.size[79];
-      step_ns_q <= tbase_step.size[16+:TurnNsW];
+      any_step_q <= tbase_step.valid;
+      step_busy_q <= tbase_step_busy;
     end
   end
 
@@ -100,6 +104,8 @@ module abt_hold
   logic                  admit_stale_next;
   logic                  list_turn;
   logic                  list_judge_block;
+  logic                  list_settled;
+  logic                  records_settled;
   logic                  info_valid;
   logic                  info_ready;
   logic      [ PtrW-1:0] info_cell;
@@ -134,6 +140,7 @@ module abt_hold
       .admit_stale_next  (admit_stale_next),
       .list_turn         (list_turn),
       .list_judge_block  (list_judge_block),
+      .records_settled   (records_settled),
       .info_valid        (info_valid),
       .info_ready        (info_ready),
       .info_cell         (info_cell),
@@ -180,9 +187,10 @@ module abt_hold
       .time_giant_step    (giant_step_q),
       .time_turn_step     (turn_step_q),
       .time_forward_step  (forward_step_q),
-      .time_step_ns       (step_ns_q),
+      .time_step_busy     (step_busy_q),
       .list_turn          (list_turn),
       .list_judge_block   (list_judge_block),
+      .list_settled       (list_settled),
       .admit_valid        (admit_valid),
       .admit_ready        (admit_ready),
       .admit_key          (admit_key),
@@ -298,6 +306,17 @@ module abt_hold
       hold_csr_drop_valid   <= free_in_valid & free_in_ready;
       hold_csr_drop_reason  <= overflow_valid ? DropOverflow : drop_reason;
       hold_csr_late_release <= late_release;
+    end
+  end
+
+  // Ready for a step. It falls in the cycle after tbase raises busy and stays
+  // low until the step event has been taken up in full.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_tbase_ready <= 1'b0;
+    end else begin
+      hold_tbase_ready <= list_settled && records_settled && !step_busy_q && !any_step_q &&
+          !tbase_step_busy;
     end
   end
 

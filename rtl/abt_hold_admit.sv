@@ -42,6 +42,9 @@ module abt_hold_admit
     input logic list_turn,
     input logic list_judge_block,
 
+    // No backward step left to apply
+    output logic records_settled,
+
     // Frame fields for release
     output logic             info_valid,
     input  logic             info_ready,
@@ -508,6 +511,8 @@ module abt_hold_admit
   assign drop_free = admit_free;
   assign drop_reason = p_reason_q;
 
+  assign records_settled = !step_pending_q && !calc_busy_q;
+
   // Record upkeep: apply a pending backward step, or retire records whose
   // frames are all late, only while no frame is in the offset stage
   assign newest = record_q[1].valid;
@@ -592,21 +597,18 @@ module abt_hold_admit
         max_new_q     <= 1'b1;
       end
 
-      // Backward steps are merged while one waits
       if (enable && tbase_step.valid && tbase_step.size[79]) begin
         step_pending_q <= 1'b1;
         step_new_q     <= tbase_sched_offset;
       end
 
       if (apply_now) begin
-        if (!(tbase_step.valid && tbase_step.size[79])) begin
-          step_pending_q <= 1'b0;
-        end
-        offset_q      <= step_new_q;
-        max_new_q     <= 1'b0;
-        early_wait_q  <= 4'(EarlyCycles);
-        settle_q      <= 2'd2;
-        calc_offset_q <= step_new_q;
+        step_pending_q <= 1'b0;
+        offset_q       <= step_new_q;
+        max_new_q      <= 1'b0;
+        early_wait_q   <= 4'(EarlyCycles);
+        settle_q       <= 2'd2;
+        calc_offset_q  <= step_new_q;
         if (max_valid_q) begin
           calc_busy_q  <= 1'b1;
           calc_count_q <= 3'(CalcCycles - 1);

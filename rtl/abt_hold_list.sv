@@ -6,7 +6,6 @@
 // schedule time, walks skipped slots after a forward step, and sweeps the
 // whole wheel when it falls a full turn behind. Frames that arrive during a
 // sweep are queued in arrival order and admitted once the sweep is done.
-// Forward steps that come while an earlier one is handled wait and merge.
 module abt_hold_list
   import abt_pkg::*;
 #(
@@ -17,24 +16,24 @@ module abt_hold_list
     localparam int unsigned AbsW = SlotW + 3,
     localparam int unsigned TurnW = AbsW - SlotW,
     localparam int unsigned SlotShift = KeyW - AbsW,
-    localparam int unsigned TurnNsW = SlotW + SlotShift,
     localparam int unsigned PtrW = $clog2(NumCells)
 ) (
     input  logic clk,
     input  logic rst_n,
     output logic init_done,
 
-    input logic [        3:0] cfg_slot_limit,
-    input logic [       31:0] cfg_late_tolerance,
-    input logic [   AbsW-1:0] time_slot,
-    input logic               time_giant_step,
-    input logic               time_turn_step,
-    input logic               time_forward_step,
-    input logic [TurnNsW-1:0] time_step_ns,
+    input logic [     3:0] cfg_slot_limit,
+    input logic [    31:0] cfg_late_tolerance,
+    input logic [AbsW-1:0] time_slot,
+    input logic            time_giant_step,
+    input logic            time_turn_step,
+    input logic            time_forward_step,
+    input logic            time_step_busy,
 
-    // Turn steps taken up, and admission held off while one waits
+    // Turn steps taken up, and admission held off around a step
     output logic list_turn,
     output logic list_judge_block,
+    output logic list_settled,
 
     // Admission request, one frame held until its operation ends
     input  logic                 admit_valid,
@@ -122,10 +121,6 @@ module abt_hold_list
   logic        [          1:0] flush_delay_q;
   logic        [      SlotW:0] flush_left_q;
   logic        [     AbsW-1:0] restart_slot_q;
-  logic                        wait_q;
-  logic        [    TurnNsW:0] wait_ns_q;
-  logic        [    TurnNsW:0] closed_ns_q;
-  logic        [  TurnNsW+1:0] ahead_ns_q;
   logic                        turn_taken_q;
   logic                        turn_settle_q;
   queued_t                     queue_first_q;
@@ -188,22 +183,9 @@ module abt_hold_list
   logic        [SlotShift-1:0] walk_offset;
   logic                        flush_trigger;
   logic                        stale_waiting;
-  logic                        turn_busy;
-  logic                        wait_turn;
-  logic                        wait_due;
-  logic                        wait_cross;
-  logic        [    TurnNsW:0] wait_sum;
-  logic        [    TurnNsW:0] closed_sum;
-  logic                        take_now;
-  logic                        take_wait;
-  logic                        take_up;
   logic                        take_turn;
   logic                        take_giant;
-  logic                        step_defer;
   logic                        new_direct;
-  logic                        caught_up;
-  logic        [  TurnNsW+1:0] ahead_sum;
-  logic                        ahead_two;
 
   // Distances on the absolute slot number, modulo eight turns
   assign lag = time_slot + AbsW'(1) - load_slot_q;
@@ -218,38 +200,20 @@ module abt_hold_list
   assign admit_distance = admit_slot - load_slot_q;
   assign admit_direct = admit_distance[AbsW-1];
 
-  // Forward steps are taken up one at a time. A step of any size that comes
-  // while an earlier one is handled waits, merged with any later ones. Once
-  // the waiting steps add up to a turn, no frame is judged and the loader
-  // stops. Once they add up to another turn after that, every frame in the
-  // unit is due, and they are taken up as a giant step because their sum may
-  // be any number of turns. Otherwise they are taken up as lag of the loader,
-  // which then stays within four turns of schedule time.
+  // Step take-up. A step comes only while the unit is settled, so a step of
+  // two turns or more starts a sweep at once, and any smaller forward step
+  // leaves the loader behind, to walk or to sweep once the lag passes a
+  // turn. While tbase holds a committed step back, the loader stays where
+  // it is, because schedule time may already have jumped.
   assign stale_waiting = admit_stale_next || (admit_valid && admit_stale);
-  assign turn_busy = flush_q || (queue_count_q != 0) || drain_q || stale_waiting;
-  assign wait_turn = wait_ns_q[TurnNsW];
-  assign wait_due = wait_turn && closed_ns_q[TurnNsW];
-  assign wait_sum = {1'b0, wait_ns_q[TurnNsW-1:0]} + {1'b0, time_step_ns};
-  assign wait_cross = time_turn_step || wait_sum[TurnNsW];
-  assign closed_sum = {1'b0, wait_turn ? closed_ns_q[TurnNsW-1:0] : '0} + {1'b0, time_step_ns};
-  assign take_now = init_done_q && time_turn_step && !wait_q && !turn_busy;
-  assign take_wait = wait_q && !turn_busy && (wait_due ? sorter_empty : !time_forward_step);
-  assign take_up = take_now || take_wait;
-  assign take_turn = take_now || (take_wait && wait_due);
-  assign take_giant = (take_wait && wait_due) || time_giant_step || (take_now && ahead_two);
-  assign step_defer = init_done_q && time_forward_step && !take_up && (wait_q || turn_busy);
+  assign take_turn = init_done_q && time_turn_step;
+  assign take_giant = take_turn && time_giant_step;
   assign flush_trigger        = init_done_q && !flush_q && (queue_count_q == 0) &&
-                                ((take_turn && take_giant) ||
-                                 (lag_turn && !wait_q && !step_defer));
+                                (take_giant || (lag_turn && (!time_step_busy || time_forward_step)));
 
-  // Forward steps since the loader last caught up. A turn step taken up at
-  // once is taken up as a giant step when they reach two turns, because the
-  // steps that can wait in its sweep would carry schedule time four turns
-  // past the oldest keys.
-  assign caught_up = !lag_behind && !flush_q && !drain_q && (queue_count_q == 0) && !wait_q &&
-                     !stale_waiting;
-  assign ahead_sum = (caught_up ? '0 : ahead_ns_q) + {1'b0, time_turn_step, time_step_ns};
-  assign ahead_two = time_giant_step || ahead_sum[TurnNsW+1];
+  // Nothing of an earlier step is left, and the loader has caught up
+  assign list_settled = init_done_q && !lag_behind && !flush_q && (queue_count_q == 0) &&
+                        !drain_q && !stale_waiting && !turn_taken_q && !turn_settle_q;
 
   // A stale frame of the queue goes straight into the sorter when its slot
   // lies before the restart slot, or after a giant step, where slot distances
@@ -265,7 +229,7 @@ module abt_hold_list
   // already passed. While it waits, a frame that seems to lie behind it is a
   // whole number of turns ahead and waits too.
   assign queue_open = flush_q || (queue_count_q != 0);
-  assign loader_frozen = drain_q || (queue_count_q != 0) || (wait_q && wait_turn);
+  assign loader_frozen = drain_q || (queue_count_q != 0);
 
   // A frame judged before the step that started the sweep goes ahead of the
   // sweep when its slot is in range, so that the sweep walks it in order.
@@ -276,7 +240,7 @@ module abt_hold_list
       ((flush_delay_q != 0) || admit_stale_next || (admit_valid && admit_stale));
 
   always_comb begin
-    want_load   = flush_q ? !sweep_wait : (lag_behind && !loader_frozen);
+    want_load   = flush_q ? !sweep_wait : (lag_behind && !loader_frozen && !time_step_busy);
     want_replay = !flush_q && queue_ready;
     want_admit  = 1'b0;
     if (admit_valid) begin
@@ -459,10 +423,6 @@ module abt_hold_list
       flush_delay_q   <= '0;
       flush_left_q    <= '0;
       restart_slot_q  <= '0;
-      wait_q          <= 1'b0;
-      wait_ns_q       <= '0;
-      closed_ns_q     <= '0;
-      ahead_ns_q      <= '0;
       turn_taken_q    <= 1'b0;
       turn_settle_q   <= 1'b0;
       queue_first_q   <= '0;
@@ -478,43 +438,10 @@ module abt_hold_list
       walk_offset_q   <= '0;
       walk_slot_q     <= '0;
     end else begin
-      // Waiting steps. Frames in admission are marked stale when a turn step
-      // is taken up and when a sweep starts, so that they go ahead of it.
+      // Frames in admission are marked stale when a turn step is taken up
+      // and when a sweep starts, so that they go ahead of it
       turn_taken_q  <= take_turn || flush_trigger;
       turn_settle_q <= turn_taken_q;
-      if (take_up) begin
-        wait_q      <= 1'b0;
-        wait_ns_q   <= '0;
-        closed_ns_q <= '0;
-      end else if (step_defer) begin
-        wait_q <= 1'b1;
-        if (wait_cross) begin
-          wait_ns_q[TurnNsW] <= 1'b1;
-        end
-        if (!wait_turn) begin
-          wait_ns_q[TurnNsW-1:0] <= wait_sum[TurnNsW-1:0];
-        end
-
-        // The step that brings the sum to a turn counts here too, because
-        // every frame in the unit was judged before it
-        if (wait_turn || wait_cross) begin
-          if (time_turn_step || closed_sum[TurnNsW]) begin
-            closed_ns_q[TurnNsW] <= 1'b1;
-          end
-          if (!closed_ns_q[TurnNsW]) begin
-            closed_ns_q[TurnNsW-1:0] <= closed_sum[TurnNsW-1:0];
-          end
-        end
-      end
-
-      // Forward steps since the loader caught up
-      if (take_turn && take_giant) begin
-        ahead_ns_q <= '0;
-      end else if (init_done_q && time_forward_step) begin
-        ahead_ns_q <= ahead_two ? {1'b1, (TurnNsW + 1)'(0)} : ahead_sum;
-      end else if (caught_up) begin
-        ahead_ns_q <= '0;
-      end
 
       // Flush and drain state. The restart slot is the earliest slot that a
       // frame judged after the trigger can have.
@@ -527,7 +454,7 @@ module abt_hold_list
         flush_delay_q   <= 2'd3;
         flush_left_q    <= (SlotW + 1)'(NumSlots);
         restart_slot_q  <= time_slot - AbsW'(cfg_late_tolerance >> SlotShift) - AbsW'(2);
-        sweep_giant_q   <= take_turn && take_giant;
+        sweep_giant_q   <= take_giant;
       end
       if (drain_q && sorter_empty && (queue_count_q == 0) && !admit_stale_next &&
           !(admit_valid && admit_stale) && (op_q == OpIdle)) begin
@@ -651,9 +578,9 @@ module abt_hold_list
   // release without the due test.
   assign init_done = init_done_q;
   assign list_turn = turn_taken_q;
-  assign list_judge_block = (wait_q && wait_turn) || turn_taken_q || turn_settle_q;
+  assign list_judge_block = time_step_busy || turn_taken_q || turn_settle_q;
   assign admit_ready = grant_append || (admit_done && !op_replay_q);
-  assign list_force_due = drain_q || (flush_q && sweep_giant_q) || (wait_q && wait_due);
+  assign list_force_due = drain_q || (flush_q && sweep_giant_q);
   assign list_walk_active = (op_q == OpWalk) && (walk_left_q != 0);
   // Stale frames of the queue go straight into the sorter, and the head
   // waits until they are all in, so they leave in S order among themselves

@@ -14,6 +14,9 @@ module abt_hold_checker
     input logic          init_done,
     input abt_hold_cfg_t csr_hold_cfg,
     input abt_time_t     tbase_sched_time,
+    input abt_step_t     tbase_step,
+    input logic          tbase_step_busy,
+    input logic          hold_tbase_ready,
     input logic          seq_hold_valid,
     input logic          seq_hold_ready,
     input abt_desc_t     seq_hold_desc,
@@ -53,9 +56,11 @@ module abt_hold_checker
     input logic                             list_load_flush,
     input logic                             list_load_live,
     input logic                             list_queue_empty,
-    input logic                             list_wait,
+    input logic                             list_drain,
+    input logic                             list_stale,
     input logic                             list_step,
     input logic [     $clog2(NumSlots)+2:0] list_lag,
+    input logic                             records_settled,
     input logic                             admit_judge,
     input logic                             release_head_due,
     input logic                             records_valid0,
@@ -244,16 +249,81 @@ module abt_hold_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     list_load_op && !list_load_flush |-> list_queue_empty);
 
-  // No frame is judged while waiting steps of a turn or more are held
-  a_wait_no_judge :
-  assert property (@(posedge clk) disable iff (!rst_n) list_wait |-> !admit_judge);
-
-  // Outside a sweep and such a wait the loader is at most a slot ahead of
-  // schedule time and never so far behind that slot numbers alias
+  // Outside a sweep the loader is at most a slot ahead of schedule time and
+  // never so far behind that slot numbers alias
   a_loader_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    init_done && !list_flush && !list_wait && !list_step |->
-      (list_lag == '1) || !list_lag[AbsW-1]);
+    init_done && !list_flush && !list_step |-> (list_lag == '1) || !list_lag[AbsW-1]);
+
+  // Step handshake with tbase. A step event must follow a commit, which is
+  // busy rising after a cycle with ready high.
+  logic commit_open_q;
+  logic step_open_q;
+  logic step_seen_q;
+  logic unit_settled;
+
+  assign unit_settled = !list_flush && list_queue_empty && !list_drain && !list_stale &&
+      list_lag[AbsW-1] && records_settled;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_open_q <= 1'b0;
+      step_open_q   <= 1'b0;
+      step_seen_q   <= 1'b0;
+    end else begin
+      if (tbase_step.valid) begin
+        commit_open_q <= 1'b0;
+      end else if (tbase_step_busy && !$past(tbase_step_busy) && $past(hold_tbase_ready)) begin
+        commit_open_q <= 1'b1;
+      end
+      step_seen_q <= tbase_step.valid;
+      if (tbase_step.valid) begin
+        step_open_q <= 1'b1;
+      end else if (!step_seen_q && unit_settled) begin
+        step_open_q <= 1'b0;
+      end
+    end
+  end
+
+  a_step_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tbase_step.valid |-> commit_open_q || (tbase_step_busy && !$past(
+      tbase_step_busy
+  ) && $past(
+      hold_tbase_ready
+  )));
+
+  a_step_while_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) tbase_step.valid |-> tbase_step_busy);
+
+  // No frame is judged between a commit and the step event
+  a_busy_no_judge :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(tbase_step_busy) |-> !admit_judge);
+
+  // Ready stays low from a step event until the unit has taken it up
+  a_ready_low_after_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tbase_step.valid || step_open_q |-> !hold_tbase_ready);
+
+  a_ready_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_tbase_ready |-> init_done && $past(
+      unit_settled
+  ));
+
+  // No frame leaves the sorter before it is due, except in the sweep and
+  // drain after a step of two turns or more
+  logic [KeyW-1:0] due_key_q;
+  logic [KeyW-1:0] due_difference;
+
+  always_ff @(posedge clk) begin
+    due_key_q <= tbase_sched_time.ns[KeyW-1:0] + KeyW'(SlotWidthNs / 2);
+  end
+
+  assign due_difference = sorter_head_key - due_key_q;
+
+  a_pop_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sorter_pop && !list_drain && !(list_flush && list_giant) |-> due_difference[KeyW-1]);
 
   // Offset records keep offset(R) monotonic in R
   a_records_order :
@@ -285,6 +355,9 @@ bind abt_hold abt_hold_checker #(
     .init_done(init_done),
     .csr_hold_cfg(csr_hold_cfg),
     .tbase_sched_time(tbase_sched_time),
+    .tbase_step(tbase_step),
+    .tbase_step_busy(tbase_step_busy),
+    .hold_tbase_ready(hold_tbase_ready),
     .seq_hold_valid(seq_hold_valid),
     .seq_hold_ready(seq_hold_ready),
     .seq_hold_desc(seq_hold_desc),
@@ -324,9 +397,11 @@ bind abt_hold abt_hold_checker #(
     .list_load_live      (u_list.slot_rdata.valid &&
                         (u_list.slot_rdata.turn == u_list.load_slot_q[AbsW-1:SlotW])),
     .list_queue_empty(u_list.queue_count_q == '0),
-    .list_wait(u_list.wait_q && u_list.wait_turn),
+    .list_drain(u_list.drain_q),
+    .list_stale(u_list.stale_waiting),
     .list_step(u_list.time_forward_step),
     .list_lag(u_list.lag),
+    .records_settled(u_admit.records_settled),
     .admit_judge(u_admit.advance_back && u_admit.g_valid_q),
     .release_head_due(u_release.head_due),
     .records_valid0(u_admit.record_q[0].valid),

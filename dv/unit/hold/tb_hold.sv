@@ -21,6 +21,8 @@ module tb_hold;
   abt_time_t     sched_time;
   abt_offset_t   sched_offset;
   abt_step_t     step;
+  logic          step_busy;
+  logic          hold_ready;
   logic          in_valid;
   logic          in_ready;
   abt_desc_t     in_desc;
@@ -46,6 +48,8 @@ module tb_hold;
       .tbase_sched_time     (sched_time),
       .tbase_sched_offset   (sched_offset),
       .tbase_step           (step),
+      .tbase_step_busy      (step_busy),
+      .hold_tbase_ready     (hold_ready),
       .seq_hold_valid       (in_valid),
       .seq_hold_ready       (in_ready),
       .seq_hold_desc        (in_desc),
@@ -1084,7 +1088,7 @@ module tb_hold;
     end
     snapshot_held(held);
     forward_train(step_ns, count, gap);
-    if (!dut.u_list.wait_q && !dut.u_list.flush_q) begin
+    if (!dut.u_list.flush_q) begin
       $display("ERROR: sub-turn steps expected to wait or start a sweep seen neither");
       errors++;
     end
@@ -1213,7 +1217,7 @@ module tb_hold;
           backward_step(longint'($urandom_range(100000, 10000)));
         end
       end
-      while (dut.u_list.wait_q || dut.u_list.turn_taken_q || dut.u_list.turn_settle_q)
+      while (dut.u_list.turn_taken_q || dut.u_list.turn_settle_q)
       @(posedge clk);
       idle(10);
     end
@@ -1404,6 +1408,7 @@ module tb_hold;
     cfg.slot_limit     = 4'd4;
     sched_offset       = '0;
     step               = '0;
+    step_busy          = 1'b0;
     sched_time         = ns80(64'd1000000);
     if (test == "wrap") sched_time = ns80(64'hFFFF_FFFF_FFFF_FFFF - 64'd400000);
     repeat (5) @(posedge clk);
