@@ -59,6 +59,7 @@ module abt_hold_checker
     input logic                             list_drain,
     input logic                             list_stale,
     input logic                             list_step,
+    input logic                             list_busy,
     input logic [     $clog2(NumSlots)+2:0] list_lag,
     input logic                             records_settled,
     input logic                             admit_judge,
@@ -250,10 +251,12 @@ module abt_hold_checker
     list_load_op && !list_load_flush |-> list_queue_empty);
 
   // Outside a sweep the loader is at most a slot ahead of schedule time and
-  // never so far behind that slot numbers alias
+  // never so far behind that slot numbers alias. Schedule time may jump
+  // while tbase holds a committed step, so that window is left out.
   a_loader_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    init_done && !list_flush && !list_step |-> (list_lag == '1) || !list_lag[AbsW-1]);
+    init_done && !list_flush && !list_step && !list_busy |->
+      (list_lag == '1) || !list_lag[AbsW-1]);
 
   // Step handshake with tbase. A step event must follow a commit, which is
   // busy rising after a cycle with ready high.
@@ -400,6 +403,7 @@ bind abt_hold abt_hold_checker #(
     .list_drain(u_list.drain_q),
     .list_stale(u_list.stale_waiting),
     .list_step(u_list.time_forward_step),
+    .list_busy(u_list.time_step_busy),
     .list_lag(u_list.lag),
     .records_settled(u_admit.records_settled),
     .admit_judge(u_admit.advance_back && u_admit.g_valid_q),

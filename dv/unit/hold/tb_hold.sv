@@ -1,6 +1,8 @@
 // Unit testbench of abt_hold with its own reference model of the policies,
 // the offset records and the release order
-module tb_hold;
+module tb_hold #(
+    parameter int unsigned StepLatency = 4  // cycles from a commit to the step event
+);
   import abt_pkg::*;
 
   localparam int unsigned NumSlots = 2048;
@@ -11,6 +13,7 @@ module tb_hold;
   localparam int unsigned StallBound = 40;  // cycles of seq_hold_ready low in a row
   localparam int unsigned GiantDrainBound = 2000;  // cycles from a giant step to the last frame
   localparam int unsigned RecordSettle = 16;  // cycles for the unit to follow a record change
+  localparam int unsigned ReadyBound = 12000;  // cycles from a step event to ready again
   localparam int unsigned Watchdog = 2_000_000;
   localparam logic [79:0] Increment = {64'd2, 16'd50972};  // 2.7778 ns a cycle
 
@@ -115,6 +118,7 @@ module tb_hold;
   longint             handshakes           [         $];
   longint             step_cycle;
   longint             walk_drain;
+  longint             longest_hold;
   int                 step_window;
   int                 head_busy            [  NumCells];
   int unsigned        seed;
@@ -224,76 +228,113 @@ module tb_hold;
   // ---------------------------------------------------------------------
   // Time source
   // ---------------------------------------------------------------------
-  logic [79:0] forward_request;
-  logic [79:0] backward_request;
-  logic [79:0] train_size;
-  int          train_left;
-  int          train_gap;
-  int          train_wait;
+  // Steps wait here as tbase keeps them. A step is committed in a cycle with
+  // the unit ready and no step in flight. Schedule time and offset change
+  // from the next cycle on, and the step event follows StepLatency cycles
+  // after the commit, with busy high until then.
+  logic   [79:0] step_requests    [$];  // signed sizes
+  logic   [79:0] committed_size;
+  int            event_countdown;
+  int            steps_applied;
+  bit            step_hush;
+  longint        ready_wait_start;
+  longint        ready_wait;
+  longint        ready_wait_max;
 
-  // A train of forward steps, train_gap idle cycles apart (0: back to back)
   always @(posedge clk) begin
-    logic [79:0] forward_size;
-    forward_size = forward_request;
-    if (forward_size == 0 && train_left != 0) begin
-      if (train_wait == 0) begin
-        forward_size = train_size;
-        train_left--;
-        train_wait = train_gap;
-      end else begin
-        train_wait--;
-      end
-    end
+    logic [79:0] next_time;
+    next_time = sched_time + Increment;
     step.valid <= 1'b0;
     step.size  <= '0;
-    if (forward_size != 0) begin
-      sched_time <= sched_time + Increment + forward_size;
-      step.valid <= 1'b1;
-      step.size  <= forward_size;
-      foreach (frames[h]) frames[h].stepped = 1'b1;
+    if (step_busy) begin
+      event_countdown--;
+      if (event_countdown == 1) begin
+        step.valid <= 1'b1;
+        step.size  <= committed_size;
+      end else if (event_countdown == 0) begin
+        step_busy <= 1'b0;
+        steps_applied++;
+        ready_wait_start = cycle;
+      end
+    end else if (rst_n && init_done && hold_ready && step_requests.size() != 0) begin
+      committed_size = step_requests.pop_front();
+      step_busy <= 1'b1;
       step_cycle = cycle;
-      forward_request <= '0;
-    end else if (backward_request != 0) begin
-      sched_time   <= sched_time + Increment;
-      sched_offset <= sched_offset + backward_request;
-      step.valid   <= 1'b1;
-      step.size    <= -backward_request;
-      model_back_step(backward_request);
-      backward_request <= '0;
-    end else begin
-      sched_time <= sched_time + Increment;
+      foreach (frames[h]) frames[h].stepped = 1'b1;
+      event_countdown = StepLatency;
+      if (StepLatency == 1) begin
+        step.valid <= 1'b1;
+        step.size  <= committed_size;
+      end
+      if (committed_size[79]) begin
+        sched_offset <= sched_offset - committed_size;
+        model_back_step(-committed_size);
+      end else begin
+        next_time = next_time + committed_size;
+      end
     end
-    model_retire(sched_time + Increment);
+    sched_time <= next_time;
+    model_retire(next_time);
+
+    // Step event to ready again
+    if (ready_wait_start >= 0 && !step_busy && hold_ready) begin
+      ready_wait = cycle - ready_wait_start;
+      if (ready_wait > ready_wait_max) ready_wait_max = ready_wait;
+      ready_wait_start = -1;
+    end
+    if (ready_wait_start >= 0 && cycle - ready_wait_start > longint'(ReadyBound)) begin
+      $display("ERROR: ready after the step at cycle %0d expected within %0d cycles seen none",
+               ready_wait_start, ReadyBound);
+      errors++;
+      ready_wait_start = -1;
+    end
   end
 
   function automatic logic [79:0] local_now();
     return sched_time - sched_offset;
   endfunction
 
-  // The model decides a frame's fate when it is accepted, so steps keep
-  // clear of the admission pipeline
-  task automatic forward_step(longint unsigned ns, int clear = 40);
+  // The model decides a frame's fate when it is accepted, so no frame is
+  // accepted from shortly before a commit until the step event
+  task automatic quiet(int clear);
+    step_hush = 1'b1;
+    wait (send_queue.size() == 0);
     repeat (clear) @(posedge clk);
-    forward_request = ns80(ns);
-    @(posedge clk);
-    @(posedge clk);
   endtask
 
-  task automatic forward_train(longint unsigned ns, int count, int gap);
-    train_size = ns80(ns);
-    train_gap  = gap;
-    train_wait = 0;
-    train_left = count;
-    while (train_left != 0) @(posedge clk);
-    @(posedge clk);
-    @(posedge clk);
+  task automatic apply_steps(int target, int clear);
+    int hold_off;
+    hold_off = clear;
+    while (steps_applied < target) begin
+      // Hush again before each commit, as frames go on between the steps
+      quiet(hold_off);
+      wait (step_busy || steps_applied >= target);
+      while (step_busy) @(posedge clk);
+      @(posedge clk);
+      step_hush = 1'b0;
+      hold_off  = 0;
+    end
+  endtask
+
+  task automatic forward_step(longint unsigned ns, int clear = 40);
+    quiet(clear);
+    step_requests.push_back(ns80(ns));
+    apply_steps(steps_applied + 1, 0);
   endtask
 
   task automatic backward_step(longint unsigned ns);
-    repeat (40) @(posedge clk);
-    backward_request = ns80(ns);
-    @(posedge clk);
-    @(posedge clk);
+    quiet(40);
+    step_requests.push_back(-ns80(ns));
+    apply_steps(steps_applied + 1, 0);
+  endtask
+
+  // Several steps written at once, each applied as soon as the unit is ready
+  task automatic step_train(logic [79:0] sizes[$]);
+    int target;
+    quiet(40);
+    target = steps_applied + sizes.size();
+    foreach (sizes[i]) step_requests.push_back(sizes[i]);
+    apply_steps(target, 0);
   endtask
 
   // ---------------------------------------------------------------------
@@ -356,6 +397,14 @@ module tb_hold;
             errors++;
           end
         end
+        // Held no longer than max_hold plus one slot
+        if (cycle - frame.accept_cycle > (longint'(cfg.max_hold) + 256) * 1000 / 2778) begin
+          $display("ERROR: hold time of head %0d expected <= %0d ns + one slot seen %0d cycles",
+                   head, cfg.max_hold, cycle - frame.accept_cycle);
+          errors++;
+        end
+        if (cycle - frame.accept_cycle > longest_hold) longest_hold = cycle - frame.accept_cycle;
+
         // Wait from due or admission, whichever is later
         if (earlier(frame.sched, ns80(LeadNs) + sched_at(frame.accept_cycle))) begin
           wait_cycles = int'(cycle - frame.accept_cycle);
@@ -369,8 +418,9 @@ module tb_hold;
         if (!frame.stepped && ready_percent == 100) begin
           if (wait_cycles > max_wait) max_wait = wait_cycles;
           if (wait_cycles > int'(WaitBound)) begin
-            $display("ERROR: wait of head %0d expected <= %0d cycles seen %0d", head, WaitBound,
-                     wait_cycles);
+            $display(
+                "ERROR: wait of head %0d expected <= %0d cycles seen %0d (accepted at cycle %0d)",
+                head, WaitBound, wait_cycles, frame.accept_cycle);
             errors++;
           end
         end
@@ -548,6 +598,7 @@ module tb_hold;
   endtask
 
   task automatic offer(abt_desc_t desc, logic [79:0] release_time);
+    wait (!step_hush);
     desc.ingress = release_time - ns80(cfg.bridge_delay);
     last_head = int'(desc.head);
     send_queue.push_back(desc);
@@ -571,7 +622,9 @@ module tb_hold;
     offer(desc, release_time);
   endtask
 
-  // A delta that keeps clear of the too-early and late thresholds
+  // A delta that keeps clear of the policy thresholds. The unit judges a
+  // frame when it enters stage H, which can be a walk's admission stall
+  // (up to about 1,500 cycles, 4.2 us) after the handshake.
   function automatic longint pick_delta(int early_pct, int late_pct);
     int roll;
     longint mh;
@@ -579,10 +632,10 @@ module tb_hold;
     mh   = longint'(cfg.max_hold);
     lt   = longint'(cfg.late_tolerance);
     roll = $urandom_range(99);
-    if (roll < early_pct) return mh + 500 + $urandom_range(20000);
-    if (roll < early_pct + late_pct) return -lt - 500 - $urandom_range(20000);
-    if (roll < early_pct + late_pct + 10) return -longint'($urandom_range(int'(lt) - 500, 300));
-    return longint'($urandom_range(int'(mh) - 500, 300));
+    if (roll < early_pct) return mh + 5000 + $urandom_range(20000);
+    if (roll < early_pct + late_pct) return -lt - 5000 - $urandom_range(20000);
+    if (roll < early_pct + late_pct + 10) return -longint'($urandom_range(int'(lt) - 5000, 5000));
+    return longint'($urandom_range(int'(mh) - 5000, 5000));
   endfunction
 
   task automatic idle(int cycles);
@@ -785,206 +838,6 @@ module tb_hold;
     expect_fate(last_head, FateLate, '0, "frame under the retired floor");
   endtask
 
-  // Two forward steps of 1.5 turns a few cycles apart, before the sweep of
-  // the first has started. Frame A is judged before the first step and waits
-  // in the pend register behind a walk stalled on a full sorter, and frame B
-  // is judged between the steps. Every frame must leave.
-  task automatic test_epoch_steps();
-    longint unsigned slot_ns;
-    longint unsigned first_slot;
-    int              guard;
-    cfg.slot_limit = 4'd8;
-    ready_percent  = 0;
-
-    // Three slots of eight frames, from the start of a slot
-    while ((sched_time >> 16) % 256 > 40) @(posedge clk);
-    first_slot = 64'(sched_time >> 24) + 3;
-    for (int k = 0; k < 3; k++) begin
-      for (int i = 0; i < 8; i++) begin
-        slot_ns = (first_slot + 64'(k)) * 256 + 20 + 25 * i;
-        send_release(ns80(slot_ns));
-      end
-    end
-
-    // The walk of the third slot stalls on the full sorter
-    while (64'(sched_time >> 24) < first_slot + 1) @(posedge clk);
-    idle(30);
-
-    send(100000);
-    idle(14);
-    forward_request = ns80(64'(NumSlots) * 384);
-    idle(4);
-    send(100000);
-    idle(12);
-    forward_request = ns80(64'(NumSlots) * 384);
-    idle(4);
-    ready_percent = 100;
-
-    guard = 0;
-    while (frames.size() != 0 && guard < 60000) begin
-      @(posedge clk);
-      guard++;
-    end
-    if (frames.size() != 0) begin
-      $display("ERROR: epoch steps expected every frame gone within 60000 cycles seen %0d held",
-               frames.size());
-      errors++;
-      $finish;
-    end
-  endtask
-
-  // The test reaches its case only if the two frames still wait in the pend
-  // register and in stage H after the steps
-  function automatic void expect_waiting(int pend_head, int stage_head, string what);
-    if (!dut.u_admit.p_valid_q || int'(dut.u_admit.p_frame_q.head) != pend_head ||
-        !dut.u_admit.h_valid_q || int'(dut.u_admit.h_frame_q.head) != stage_head) begin
-      $display("ERROR: %s expected heads %0d and %0d waiting in admission seen %0d/%0d and %0d/%0d",
-               what, pend_head, stage_head, dut.u_admit.p_valid_q, dut.u_admit.p_frame_q.head,
-               dut.u_admit.h_valid_q, dut.u_admit.h_frame_q.head);
-      errors++;
-    end
-  endfunction
-
-  // Many forward steps of a turn or more while frames wait in admission.
-  // Frame A is judged before the first step and waits in the pend register
-  // behind a walk stalled on a full sorter. Frame B is judged after the first
-  // step, or before it when all steps come together. Any number of steps must
-  // leave both marked as judged before a step, and every frame must leave in
-  // S order once egate takes frames again.
-  task automatic test_turn_steps(int count, int gap, bit together);
-    longint unsigned slot_ns;
-    longint unsigned first_slot;
-    longint unsigned turn_and_half;
-    int              guard;
-    int              head_a;
-    int              head_b;
-    cfg.slot_limit = 4'd8;
-    ready_percent  = 0;
-    turn_and_half  = 64'(NumSlots) * 384;
-
-    // Three slots of eight frames, from the start of a slot
-    while ((sched_time >> 16) % 256 > 40) @(posedge clk);
-    first_slot = 64'(sched_time >> 24) + 3;
-    for (int k = 0; k < 3; k++) begin
-      for (int i = 0; i < 8; i++) begin
-        slot_ns = (first_slot + 64'(k)) * 256 + 20 + 25 * i;
-        send_release(ns80(slot_ns));
-      end
-    end
-
-    // The walk of the third slot stalls on the full sorter
-    while (64'(sched_time >> 24) < first_slot + 1) @(posedge clk);
-    idle(30);
-
-    send(100000);
-    head_a = last_head;
-    idle(14);
-    if (together) begin
-      send(90000);
-      head_b = last_head;
-      idle(14);
-      forward_train(turn_and_half, count, gap);
-    end else begin
-      forward_train(turn_and_half, 1, 0);
-      idle(2);
-      send(90000);
-      head_b = last_head;
-      idle((gap > 14) ? gap : 14);
-      forward_train(turn_and_half, count - 1, gap);
-    end
-    expect_waiting(head_a, head_b, $sformatf("%0d turn steps", count));
-    idle(40);
-    ready_percent = 100;
-
-    guard = 0;
-    while (frames.size() != 0 && guard < 60000) begin
-      @(posedge clk);
-      guard++;
-    end
-    if (frames.size() != 0) begin
-      $display("ERROR: %0d turn steps expected every frame gone within 60000 cycles seen %0d held",
-               count, frames.size());
-      errors++;
-      $finish;
-    end
-
-    // A step that waited gets a sweep of its own, then admission is normal
-    idle(20000);
-    test_random(100);
-  endtask
-
-  // Two forward steps of 1.5 turns, the second during the sweep of the
-  // first. The frames judged between them are queued in the sweep, except
-  // X and Y, whose S lies more than a turn past the restart slot, so they
-  // wait in admission across the second step. All of them must leave in S
-  // order. max_hold is near its limit to give X and Y that S.
-  task automatic test_turn_steps_order();
-    longint unsigned turn_and_half;
-    int              head_x;
-    int              head_y;
-    turn_and_half      = 64'(NumSlots) * 384;
-    cfg.slot_limit     = 4'd8;
-    cfg.late_tolerance = 20000;
-    cfg.max_hold       = 503000;
-    step_window        = 40000;
-
-    for (int i = 0; i < 40; i++) begin
-      send(longint'($urandom_range(100000, 2000)));
-      idle(3);
-    end
-    forward_step(turn_and_half);
-    for (int i = 0; i < 200; i++) begin
-      send(longint'($urandom_range(400000, 2000)));
-      idle(14);
-    end
-    send(501500);
-    head_x = last_head;
-    send(500500);
-    head_y = last_head;
-    forward_step(turn_and_half, 60);
-    expect_waiting(head_x, head_y, "second turn step");
-    for (int i = 0; i < 200; i++) begin
-      send(longint'($urandom_range(300000, 30000)));
-      idle(14);
-    end
-  endtask
-
-  // A step of 1.5 turns, then five steps of 0.9 turns during its sweep, 4.5
-  // turns in all. Every frame held before them must leave within 60,000
-  // cycles of the last step, in S order.
-  task automatic test_small_steps();
-    longint unsigned turn_and_half;
-    longint unsigned most_of_turn;
-    int              guard;
-    turn_and_half  = 64'(NumSlots) * 384;
-    most_of_turn   = 64'(NumSlots) * 230;
-    cfg.slot_limit = 4'd8;
-    step_window    = 60000;
-
-    for (int i = 0; i < 40; i++) begin
-      send(longint'($urandom_range(100000, 2000)));
-      idle(3);
-    end
-    forward_step(turn_and_half);
-    for (int k = 0; k < 5; k++) begin
-      idle(100);
-      forward_step(most_of_turn);
-    end
-    guard = 0;
-    while (frames.size() != 0 && guard < 60000) begin
-      @(posedge clk);
-      guard++;
-    end
-    if (frames.size() != 0) begin
-      $display("ERROR: small steps expected every frame gone within 60000 cycles seen %0d held",
-               frames.size());
-      errors++;
-      $finish;
-    end
-    idle(20000);
-    test_random(100);
-  endtask
-
   // Heads of the frames held now
   function automatic void snapshot_held(ref int held[$]);
     held.delete();
@@ -1015,8 +868,189 @@ module tb_hold;
     end
   endtask
 
+  // Two forward steps of 1.5 turns, the second written during the sweep of
+  // the first, so that it waits in tbase. The frames judged between them
+  // are queued in the sweep, and X and Y, whose S lies more than a turn past
+  // the restart slot, wait in admission until the loader has caught up. All
+  // of them must leave in S order. max_hold is near its limit to give X and
+  // Y that S.
+  task automatic test_turn_steps_order();
+    longint unsigned turn_and_half;
+    turn_and_half      = 64'(NumSlots) * 384;
+    cfg.slot_limit     = 4'd8;
+    cfg.late_tolerance = 20000;
+    cfg.max_hold       = 503000;
+    step_window        = 40000;
+
+    for (int i = 0; i < 40; i++) begin
+      send(longint'($urandom_range(100000, 2000)));
+      idle(3);
+    end
+    forward_step(turn_and_half);
+    for (int i = 0; i < 200; i++) begin
+      send(longint'($urandom_range(400000, 2000)));
+      idle(14);
+    end
+    send(501500);
+    send(500500);
+    forward_step(turn_and_half, 0);
+    for (int i = 0; i < 200; i++) begin
+      send(longint'($urandom_range(300000, 30000)));
+      idle(14);
+    end
+  endtask
+
+  // A step of 1.5 turns, then five steps of 0.9 turns written 100 cycles
+  // apart during its sweep. tbase applies them one at a time, and every
+  // frame held before them must leave in S order.
+  task automatic test_small_steps();
+    longint unsigned most_of_turn;
+    int              held         [$];
+    int              target;
+    most_of_turn   = 64'(NumSlots) * 230;
+    cfg.slot_limit = 4'd8;
+    step_window    = 60000;
+
+    for (int i = 0; i < 40; i++) begin
+      send(longint'($urandom_range(100000, 2000)));
+      idle(3);
+    end
+    snapshot_held(held);
+    forward_step(64'(NumSlots) * 384);
+    target = steps_applied + 5;
+    for (int k = 0; k < 5; k++) begin
+      idle(100);
+      step_requests.push_back(ns80(most_of_turn));
+    end
+    apply_steps(target, 0);
+    expect_gone(held, 30000, "five steps of 0.9 turns written during a sweep");
+    test_random(100);
+  endtask
+
+  // Steps of 0.95, 1.95, 0.95 and 0.95 turns written at once, each applied
+  // as soon as the unit is ready. The first comes as the last frame judged
+  // before it enters stage H.
+  task automatic test_ahead_steps();
+    longint unsigned        turn;
+    logic            [79:0] sizes[$];
+    int                     held [$];
+    turn           = 64'(NumSlots) * 256;
+    cfg.slot_limit = 4'd8;
+    step_window    = 60000;
+
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 40; i++) begin
+        send(longint'($urandom_range(200000, 2000)));
+        idle(3);
+      end
+      idle(20);
+      send(longint'($urandom_range(100000, 20000)));
+      snapshot_held(held);
+      sizes = '{
+          ns80(turn * 95 / 100),
+          ns80(turn * 195 / 100),
+          ns80(turn * 95 / 100),
+          ns80(turn * 95 / 100)
+      };
+      step_train(sizes);
+      expect_gone(held, 30000, $sformatf("round %0d of steps of 0.95, 1.95, 0.95, 0.95 turns", round
+                  ));
+      test_random(100);
+    end
+  endtask
+
+  // Ten steps of one to two turns with frames held. In the first half every
+  // step is written at once, in the second frames arrive between the steps.
+  task automatic test_turn_run();
+    longint unsigned        turn;
+    logic            [79:0] sizes[$];
+    int                     held [$];
+    turn           = 64'(NumSlots) * 256;
+    cfg.slot_limit = 4'd8;
+    step_window    = 60000;
+
+    for (int i = 0; i < 60; i++) begin
+      send(longint'($urandom_range(250000, 2000)));
+      idle(3);
+    end
+    snapshot_held(held);
+    sizes.delete();
+    for (int k = 0; k < 5; k++) sizes.push_back(ns80(turn + turn * $urandom_range(90) / 100));
+    step_train(sizes);
+    expect_gone(held, 30000, "five turn steps written at once");
+
+    for (int k = 0; k < 5; k++) begin
+      for (int i = 0; i < 40; i++) begin
+        send(longint'($urandom_range(250000, 2000)));
+        idle(3);
+      end
+      forward_step(turn + turn * $urandom_range(90) / 100, 0);
+    end
+    test_random(100);
+  endtask
+
+  // A step of +400 us, then frames during the walk of the skipped slots,
+  // most of them with S more than a turn ahead of the loader. Those wait in
+  // admission until the walk has moved on.
+  task automatic test_step_400us();
+    int far_in_walk;
+    cfg.slot_limit = 4'd8;
+    step_window    = 20000;
+    far_in_walk    = 0;
+
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 80; i++) begin
+        send(longint'($urandom_range(250000, 2000)));
+        idle(3);
+      end
+      forward_step(400000);
+      for (int i = 0; i < 150; i++) begin
+        longint delta;
+        delta = ($urandom_range(3) == 0) ? longint'($urandom_range(100000, 2000)) :
+            longint'($urandom_range(255000, 130000));
+        if (delta > 124288 && dut.u_list.lag_behind && dut.u_list.lag > 16'd100) far_in_walk++;
+        send(delta);
+        idle(3);
+      end
+      drain();
+    end
+    if (far_in_walk == 0) begin
+      $display(
+          "ERROR: 400 us step expected frames a turn ahead of the loader in the walk seen none");
+      errors++;
+    end
+    $display("hold step_400us: %0d frames a turn or more ahead of the loader sent during walks",
+             far_in_walk);
+  endtask
+
+  // A step of 2 ms with frames held, and a frame every 10 cycles from the
+  // step event until the unit is ready again. The sweep and drain release
+  // without the due test, and no frame sent after the step may leave early.
+  task automatic test_giant_traffic();
+    int sent_in_sweep;
+    cfg.slot_limit = 4'd8;
+    step_window    = 60000;
+    sent_in_sweep  = 0;
+
+    for (int round = 0; round < 2; round++) begin
+      for (int i = 0; i < 60; i++) begin
+        send(longint'($urandom_range(250000, 2000)));
+        idle(3);
+      end
+      forward_step(2000000);
+      while (!hold_ready) begin
+        send(longint'($urandom_range(60000, 1000)));
+        sent_in_sweep++;
+        idle(9);
+      end
+      test_random(100);
+    end
+    $display("hold giant_traffic: %0d frames sent between the step events and ready",
+             sent_in_sweep);
+  endtask
+
   // The test reaches its case only if the unit is in the given phase when
-  // the steps start
+  // the steps are written
   function automatic bit in_phase(string phase);
     case (phase)
       "sweep": return dut.u_list.flush_q;
@@ -1026,16 +1060,16 @@ module tb_hold;
     endcase
   endfunction
 
-  // Several forward steps of under a turn while an earlier step is handled:
-  // during the sweep after a step of 1.5 turns, during its queue, or during
-  // the drain after a step of three turns. Every frame held before them is
-  // due afterwards and must leave once and in S order, and frames sent after
-  // them are released at S.
-  task automatic test_sub_steps(string phase, int count, longint unsigned step_ns, int gap);
+  // Three steps of 0.33 turns written during the sweep after a step of 1.5
+  // turns, during its queue, or during the drain after a step of three
+  // turns. They wait in tbase until the unit is ready, and every frame held
+  // before them must leave once and in S order.
+  task automatic test_pending(string phase);
     longint unsigned turn;
     longint unsigned reach;
     int              guard;
-    int              held  [$];
+    int              held   [$];
+    int              target;
     turn           = 64'(NumSlots) * 256;
     reach          = 200000;
     cfg.slot_limit = 4'd8;
@@ -1083,142 +1117,51 @@ module tb_hold;
     end
 
     if (!in_phase(phase)) begin
-      $display("ERROR: sub-turn steps expected to start in the %s seen it over", phase);
+      $display("ERROR: steps expected to be written in the %s seen it over", phase);
       errors++;
     end
     snapshot_held(held);
-    forward_train(step_ns, count, gap);
-    if (!dut.u_list.flush_q) begin
-      $display("ERROR: sub-turn steps expected to wait or start a sweep seen neither");
-      errors++;
-    end
-    ready_percent = 100;
-
-    // Judged once the steps are taken up, and never near a threshold
-    fork
-      for (int i = 0; i < 20; i++) begin
-        send(longint'($urandom_range(200000, 40000)));
-        idle(14);
-      end
-      expect_gone(held, 30000, $sformatf("%0d steps of %0d ns in the %s", count, step_ns, phase));
-    join
-    idle(20000);
-    test_random(100);
-  endtask
-
-  // A lag sweep started by steps of under a turn while frame A waits in the
-  // pend register and frame B in stage H, behind a walk stalled on a full
-  // sorter. Frames with a larger S than A and B wait in slot lists, and A
-  // and B must still leave first.
-  task automatic test_sub_lag_order();
-    longint unsigned slot_ns;
-    longint unsigned first_slot;
-    longint unsigned turn;
-    int              head_a;
-    int              head_b;
-    int              held       [$];
-    turn           = 64'(NumSlots) * 256;
-    cfg.slot_limit = 4'd8;
-    step_window    = 60000;
-
-    for (int i = 0; i < 40; i++) begin
-      send(longint'($urandom_range(250000, 120000)));
-      idle(3);
-    end
-
-    ready_percent = 0;
-    while ((sched_time >> 16) % 256 > 40) @(posedge clk);
-    first_slot = 64'(sched_time >> 24) + 3;
+    target = steps_applied + 3;
     for (int k = 0; k < 3; k++) begin
-      for (int i = 0; i < 8; i++) begin
-        slot_ns = (first_slot + 64'(k)) * 256 + 20 + 25 * i;
-        send_release(ns80(slot_ns));
-      end
+      step_requests.push_back(ns80(turn * 33 / 100));
+      idle(5);
     end
-    while (64'(sched_time >> 24) < first_slot + 1) @(posedge clk);
-    idle(30);
-
-    send(100000);
-    head_a = last_head;
-    idle(14);
-    send(90000);
-    head_b = last_head;
-    idle(14);
-    forward_train(turn * 6 / 10, 2, 20);
-    expect_waiting(head_a, head_b, "lag sweep of two steps of 0.6 turns");
-    if (!dut.u_list.flush_q || dut.u_list.sweep_giant_q) begin
-      $display("ERROR: two steps of 0.6 turns expected a lag sweep seen none");
+    if (steps_applied != target - 3) begin
+      $display("ERROR: steps written in the %s expected to wait seen %0d applied", phase,
+               steps_applied - target + 3);
       errors++;
     end
-    snapshot_held(held);
-    idle(40);
     ready_percent = 100;
-    expect_gone(held, 30000, "lag sweep of two steps of 0.6 turns");
-    idle(20000);
+    apply_steps(target, 0);
+    expect_gone(held, 30000, $sformatf("three steps of 0.33 turns written in the %s", phase));
     test_random(100);
-  endtask
-
-  // A step of 0.95 turns that the loader walks, a step of 1.95 turns taken
-  // up at once, and two steps of 0.95 turns a few cycles later that wait in
-  // its sweep. The first step comes as the last frame enters stage H.
-  // Schedule time ends 4.8 turns past the frames judged before it, so their
-  // keys alias unless the unit takes the turn step up as a giant step.
-  task automatic test_ahead_steps();
-    longint unsigned turn;
-    int              held[$];
-    turn           = 64'(NumSlots) * 256;
-    cfg.slot_limit = 4'd8;
-    step_window    = 60000;
-
-    for (int round = 0; round < 3; round++) begin
-      for (int i = 0; i < 40; i++) begin
-        send(longint'($urandom_range(200000, 2000)));
-        idle(3);
-      end
-      idle(20);
-      send(longint'($urandom_range(100000, 20000)));
-      while (!dut.u_admit.h_valid_q) @(posedge clk);
-      snapshot_held(held);
-
-      forward_request = ns80(turn * 95 / 100);
-      idle(3);
-      forward_request = ns80(turn * 195 / 100);
-      idle(3 + round);
-      forward_request = ns80(turn * 95 / 100);
-      idle(3 + round);
-      forward_request = ns80(turn * 95 / 100);
-      idle(2);
-
-      expect_gone(held, 30000, $sformatf("round %0d of a walked step, a turn step and two", round));
-      idle(20000);
-      test_random(100);
-    end
   endtask
 
   // Traffic with every policy, then bursts of forward steps of under a turn
-  // and backward steps, the first during a sweep. Frames are judged only
-  // between the bursts, so the model and the unit judge them alike.
+  // and backward steps, written at random gaps, the first during a sweep.
+  // Frames are judged only between the bursts, so the model and the unit
+  // judge them alike.
   task automatic test_sub_mixed();
     longint unsigned turn;
+    int              target;
     turn           = 64'(NumSlots) * 256;
     cfg.slot_limit = 4'd8;
     step_window    = 60000;
     check_records  = 1'b1;
     for (int round = 0; round < 4; round++) begin
       test_random(150);
-      idle(40);
       if (round % 2 == 0) forward_step(turn * 3 / 2);
+      quiet(40);
+      target = steps_applied + 6;
       for (int k = 0; k < 6; k++) begin
         idle($urandom_range(300, 5));
         if ($urandom_range(1) == 0) begin
-          forward_request = ns80(longint'($urandom_range(int'(turn / 2), int'(turn / 20))));
-          idle(2);
+          step_requests.push_back(ns80(longint'($urandom_range(int'(turn / 2), int'(turn / 20)))));
         end else begin
-          backward_step(longint'($urandom_range(100000, 10000)));
+          step_requests.push_back(-ns80(longint'($urandom_range(100000, 10000))));
         end
       end
-      while (dut.u_list.turn_taken_q || dut.u_list.turn_settle_q)
-      @(posedge clk);
+      apply_steps(target, 0);
       idle(10);
     end
   endtask
@@ -1315,21 +1258,60 @@ module tb_hold;
     test_random(100);
   endtask
 
-  // A step of three turns that lands just after a frame's late test: the
-  // frame was judged before the step and goes to the sorter as due
-  task automatic test_stale_step();
-    int settle;
-    if (!$value$plusargs("settle=%d", settle)) settle = 9;
+  // A step that lands while frame A waits in the pend register for room in
+  // a full sorter (egate stalled) and frame B waits in stage H. Both were
+  // judged before the step, get the stale mark, and must leave in S order
+  // among the frames held before the step.
+  task automatic test_stale_step(longint unsigned step_ns);
+    longint unsigned first_slot;
+    longint unsigned slot_ns;
+    int              head_a;
+    int              head_b;
+    int              reached;
+    cfg.slot_limit = 4'd8;
+    step_window    = 20000;
+    reached        = 0;
+
     for (int round = 0; round < 4; round++) begin
-      for (int i = 0; i < 20; i++) begin
-        send(longint'($urandom_range(100000, 2000)));
-        idle(2);
+      while (!hold_ready) @(posedge clk);
+
+      // Five, eight and seven frames in three slots fill the output FIFO
+      // and the sorter once the third is loaded. A goes after them into the
+      // third slot, straight to the sorter.
+      ready_percent = 0;
+      while ((sched_time >> 16) % 256 > 40) @(posedge clk);
+      first_slot = 64'(sched_time >> 24) + 3;
+      for (int i = 0; i < 5; i++) send_release(ns80(first_slot * 256 + 20 + 25 * i));
+      for (int k = 1; k < 3; k++) begin
+        for (int i = 0; i < 9 - k; i++) begin
+          slot_ns = (first_slot + 64'(k)) * 256 + 20 + 25 * i;
+          send_release(ns80(slot_ns));
+        end
       end
-      idle(40);
-      send(longint'($urandom_range(100000, 2000)));
-      forward_step(64'(NumSlots) * 256 * 3, settle);
-      idle(8000);
+      while (dut.time_slot != 14'(first_slot + 1) || dut.u_list.lag_behind ||
+             dut.u_list.op_q != 3'd1)
+      @(posedge clk);
+      send_release(ns80((first_slot + 2) * 256 + 240));
+      head_a = last_head;
+      send(longint'($urandom_range(100000, 20000)));
+      head_b = last_head;
+      while (!(dut.u_admit.h_valid_q && int'(dut.u_admit.h_frame_q.head) == head_b)) @(posedge clk);
+      step_requests.push_back(ns80(step_ns));
+      apply_steps(steps_applied + 1, 0);
+      idle(2);
+      if (dut.u_admit.p_valid_q && int'(dut.u_admit.p_frame_q.head) == head_a &&
+          dut.u_admit.p_stale_q)
+        reached++;
+      idle(200);
+      ready_percent = 100;
+      drain();
+      idle(3000);
     end
+    if (reached == 0) begin
+      $display("ERROR: stale step expected frame A marked stale in admission seen it in no round");
+      errors++;
+    end
+    $display("hold stale_step: frame A stale in admission at the step in %0d of 4 rounds", reached);
   endtask
 
   // Frames every 10 cycles across forward steps of one and a half and of
@@ -1375,6 +1357,7 @@ module tb_hold;
     cycle                = 0;
     step_cycle           = -1;
     walk_drain           = 0;
+    longest_hold         = 0;
     step_window          = 8000;
     sent_count           = 0;
     accepted_count       = 0;
@@ -1389,12 +1372,12 @@ module tb_hold;
     record_change_cycle  = 0;
     record_reported      = 1'b0;
     max_stall            = 0;
-    forward_request      = '0;
-    backward_request     = '0;
-    train_size           = '0;
-    train_left           = 0;
-    train_gap            = 0;
-    train_wait           = 0;
+    event_countdown      = 0;
+    steps_applied        = 0;
+    step_hush            = 1'b0;
+    ready_wait_start     = -1;
+    ready_wait           = 0;
+    ready_wait_max       = 0;
     model_offset         = '0;
     max_valid            = 1'b0;
     max_new              = 1'b0;
@@ -1432,33 +1415,21 @@ module tb_hold;
       "reset": test_reset();
       "giant_step": test_giant_step();
       "sweep_traffic": test_sweep_traffic();
-      "stale_step": test_stale_step();
+      "stale_step": test_stale_step(64'(NumSlots) * 256 * 3);
+      "stale_lag": test_stale_step(64'(NumSlots) * 384);
       "floor_record": test_floor_record();
-      "epoch_steps": test_epoch_steps();
-      "turn_steps": begin
-        int count;
-        int gap;
-        if (!$value$plusargs("steps=%d", count)) count = 8;
-        if (!$value$plusargs("gap=%d", gap)) gap = 0;
-        test_turn_steps(count, gap, $test$plusargs("together"));
-      end
       "turn_steps_order": test_turn_steps_order();
       "small_steps": test_small_steps();
-      "sub_steps": begin
-        string  phase;
-        int     count;
-        int     gap;
-        longint step_ns;
-        if (!$value$plusargs("phase=%s", phase)) phase = "sweep";
-        if (!$value$plusargs("steps=%d", count)) count = 3;
-        if (!$value$plusargs("gap=%d", gap)) gap = 20;
-        if (!$value$plusargs("step_ns=%d", step_ns)) step_ns = 170000;
-        test_sub_steps(phase, count, step_ns, gap);
-      end
-      "sub_lag_order": test_sub_lag_order();
-      "sub_mixed": test_sub_mixed();
-      "small_step_order": begin `include "dv/unit/hold/small_step_order.svh" end
       "ahead_steps": test_ahead_steps();
+      "turn_run": test_turn_run();
+      "step_400us": test_step_400us();
+      "giant_traffic": test_giant_traffic();
+      "pending": begin
+        string phase;
+        if (!$value$plusargs("phase=%s", phase)) phase = "sweep";
+        test_pending(phase);
+      end
+      "sub_mixed": test_sub_mixed();
       default: begin
         $display("ERROR: test expected a known name seen %s", test);
         errors++;
@@ -1493,6 +1464,8 @@ module tb_hold;
     $display("hold %s: longest wait from due or admission to egate %0d cycles (bound %0d)", test,
              max_wait, WaitBound);
     $display("hold %s: longest run of seq_hold_ready low %0d cycles", test, max_stall);
+    $display("hold %s: longest hold %0d cycles, longest wait from a step event to ready %0d cycles",
+             test, longest_hold, ready_wait_max);
     if (step_cycle >= 0)
       $display(
           "hold %s: last frame held across a forward step left %0d cycles after it",
