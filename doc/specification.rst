@@ -106,6 +106,17 @@ two frames of a pair could otherwise fall on opposite sides of a step and
 leave in the wrong order. The hold unit's section gives the boundary
 records that make offset(R) grow with R.
 
+hold takes one step at a time. It raises ``hold_tbase_ready`` only when the
+previous step has been taken up in full (no walk, sweep, sweep queue, drain
+or stale frame in admission, and the loader caught up with schedule time),
+and tbase applies a written step only then. A forward step under two turns
+of the wheel (1,049 us) then becomes loader lag, which the loader walks or,
+past a turn, sweeps with the due test kept. A step of two turns or more
+becomes a sweep and a drain that release held frames without the due test,
+because every frame held before such a step is due. The longest time from a
+step event to ready is 12,000 cycles (33.3 us) with a late tolerance of up
+to 20 us, as the hold unit's section explains.
+
 A backward step of the sending end's clock makes frames stamped after it
 look older than frames stamped up to one step size before it, and those
 can leave out of order. No scheduler at the receiving end can restore the

@@ -72,11 +72,17 @@ Ports
    * - ``tbase_sched_time``, ``tbase_sched_offset``, ``tbase_step``
      - in
      - Schedule time, schedule offset and step events from tbase.
+   * - ``tbase_step_busy``
+     - in
+     - High from the cycle after tbase commits a step up to and including
+       the cycle of its step event.
+   * - ``hold_tbase_ready``
+     - out
+     - Hold can take a step event (see steps below). Registered.
    * - ``seq_hold_*``
      - in/out
      - Frames from seq. Ready is low until ``init_done`` and otherwise only
-       during the short stalls listed under latency, and during the rare
-       sweep cases named under wheel and loader.
+       during the stalls listed under latency.
    * - ``hold_egate_*``
      - out/in
      - Frames to egate with ``hold_egate_sched`` = S. The descriptor carries
@@ -145,11 +151,9 @@ has by then fallen more than ``late_tolerance`` behind schedule time. It is
 released at once, or after the sweep, and counts as a late release if S was
 past at the test. Behind list operations the wait is at most a few tens of
 cycles (about 0.1 µs), and in the sweep queue it can reach the length of a
-sweep and its queue, about 9,000 cycles or 25 µs. A frame queued before a
-second turn step waits for that step's sweep too, about twice as long.
-A frame that waits in admission across a turn step is released as a stale
-frame, whatever the number of further steps, so it is released once and
-never dropped for the wait.
+sweep and its queue, about 9,000 cycles or 25 µs. A frame that waits in
+admission across a turn step is released as a stale frame, so it is
+released once and never dropped for the wait.
 
 Offset records
 ^^^^^^^^^^^^^^
@@ -190,14 +194,13 @@ so it stays monotonic. The floor keeps the retire time of the record it came
 from and retires by the same rule. A further step moves the floor up to the
 next oldest record.
 
-Two refinements keep records from being used up. A backward step that comes
-when no frame has raised the largest R since the last step adds no record.
-It only moves the newest record's retire time to the new offset. A step
-that comes before the previous one has been applied is merged with it. A
-step is applied when no frame is in the offset stage, and its retire time is
-ready seven cycles later. A step that comes in those seven cycles waits for
-them. Frames in later stages already carry their
-offset, and the boundary includes them.
+A backward step that comes when no frame has raised the largest R since
+the last step adds no record, so records are not used up. It only moves the
+newest record's retire time to the new offset. A step is applied when no
+frame is in the offset stage, and its retire time is ready seven cycles
+later. Frames in later stages already carry their offset, and the boundary
+includes them. Hold is not ready for another step until the retire time is
+in place.
 
 Wheel and loader
 ^^^^^^^^^^^^^^^^
@@ -232,9 +235,10 @@ even when its S is past. A frame whose slot lies a turn or more ahead of
 the loader waits in admission until the walk has moved on.
 
 If the loader is more than a turn behind, or a forward step of two turns or
-more arrives, the loader sweeps the whole wheel once, loading every list in
-slot order and invalidating every entry. A sweep takes about 3 cycles a
-slot, 6,150 cycles in the block, so admission does not stop for it. Frames
+more (a giant step) arrives, the loader sweeps the whole wheel once,
+loading every list in slot order and invalidating every entry. A sweep
+takes about 3 cycles a slot, 6,150 cycles in the block, so admission does
+not stop for it. Frames
 that pass the policies during the sweep join a queue, a linked list through
 the next-pointer RAM that keeps each frame's head, key and late-release
 flag. An append takes one cycle of the arbiter, alternating with the sweep's
@@ -258,136 +262,99 @@ before it due, because ``max_hold + late_tolerance`` is less than a turn.
 Every frame judged before such a step therefore has a smaller S than every
 frame judged after it. When the list engine takes a turn step up, and
 whenever a sweep starts, the frames waiting in stage H and in the pend
-register are marked stale. The mark is a sticky bit of the frame, so no
-number of further steps can clear it. The sweep does not start until the
-stale frames have left admission. A stale frame whose slot is in range of
-the loader goes ahead of the sweep and is swept with its slot. A stale frame
-that is not in range joins the queue. Its slot then lies after every listed
-slot. If that slot is before the restart slot, or the sweep follows a step of
-two turns or more, the frame later goes straight into the sorter, and
-otherwise it is admitted into its slot like any other queued frame. While
-stale frames of the queue go into the sorter, the sorter head waits, so that
-they leave in S order among themselves. Outside a sweep a stale frame in
-range of the loader is admitted like any other frame, so the walk puts it in
-order, and one out of range goes straight into the sorter.
+register are marked stale. The mark is a sticky bit of the frame. The
+sweep does not start until the stale frames have left admission. A stale
+frame whose slot is in range of the loader goes ahead of the sweep and is
+swept with its slot. A stale frame that is not in range joins the queue,
+and its slot then lies after every listed slot. If that slot is before the
+restart slot, or the sweep follows a giant step, the frame later goes
+straight into the sorter, and otherwise it is admitted into its slot like
+any other queued frame. While stale frames of the queue go into the
+sorter, the sorter head waits, so that they leave in S order among
+themselves. Outside a sweep a stale frame in range of the loader is
+admitted like any other frame, so the walk puts it in order, and one out of
+range goes straight into the sorter.
 
-The list engine takes forward steps up one at a time. A step is taken up in
-the cycle it arrives unless an earlier one is still being handled, that is
-while a sweep, its queue or a drain is under way or a stale frame is still
-in admission. A step of less than a turn that is taken up at once only
-makes the loader lag, and the loader walks the skipped slots or sweeps. A
-step of any size that comes while an earlier one is handled waits, and any
-further steps merge into it. The unit keeps two sums of the waiting steps
-in nanoseconds, each saturating at a turn. The first counts every waiting
-step. The second starts with the step that brings the first to a turn and
-counts the steps after it. Frames go on being judged, and the loader goes on
-as before, while the first sum is under a turn. Once it reaches a turn:
-
-* No frame enters stage H, so none is judged against time after steps that
-  the list engine has not taken up. Frames already in stage H and in the
-  pend register go on as frames of the earlier step.
-* The loader stays where it is.
-* Once the second sum also reaches a turn, every frame in the unit was
-  judged at least a turn of schedule time ago and is due, so the release
-  skips the due test.
-
-Waiting steps whose second sum reaches a turn are taken up once the sweep,
-its queue and the drain are done, no stale frame is left in admission and
-the sorter is empty. They are always taken up as a step of two turns, with a
-sweep and a drain, because they can add up to any number of turns and the
-loader's position means nothing after that. Stage H stays closed for two
-more cycles, so that every frame judged against time before the step is
-marked stale. Any other waiting steps add up to less than two turns, and
-they are taken up as soon as the earlier step is handled, as lag of the
-loader. The loader is then less than four turns behind schedule time, the
-range over which slot numbers compare, and it walks the skipped slots or
-starts a lag sweep. A single step of a turn or more that comes while an
-earlier one is handled fills both sums at once, as does any step that
-waits after it.
-
-Without the sums, several steps of less than a turn during one sweep could
-carry schedule time four turns past the loader and the sorter keys, which
-then alias, and the frames held before the steps would leave about a
-millisecond late. ``hold_small_steps`` sends a step of 1.5 turns and five
-steps of 0.9 turns during its sweep. The second of them brings the first sum
-to a turn and the third brings the second sum to a turn, so they are taken
-up as a giant step. The last frame held before the steps leaves 483 cycles
-after the last step. A single step of 50 µs during a sweep, as in the
-top-level test ``steps_mixed``, only waits, and admission goes on.
-
-The sums count only steps that wait, so the unit also counts every forward
-step since the loader last caught up with schedule time, saturating at two
-turns. The loader has caught up when it is not behind schedule time and no
-sweep, queue, drain, waiting step or stale frame is left. A turn step that
-is taken up at once when this count, with the step itself, reaches two turns
-is taken up as a step of two turns, with a sweep and a drain. Every frame
-judged before a turn step is due after it, so the drain releases nothing
-early. Without the count, a frame judged before a step under a turn and a
-turn step taken up at once could still be in the unit when two more steps
-wait in the lag sweep, the first bringing the first sum to a turn and the
-second sum staying under a turn. The waiting steps would then be taken up as
-lag, with schedule time about four turns past the frame's key, which would
-read as in the future and leave the frame about 2 ms late.
-``hold_ahead_steps`` sends a step of 0.95 turns, one of 1.95 turns 3 cycles
-later and two of 0.95 turns 3 to 5 cycles apart after it. The first step
-comes as the last frame judged before it enters stage H. Every frame held
-before the steps must leave within 30,000 cycles. On the unit without the
-count they stay in the sorter and the loader falls out of range.
-
-The count only changes how a turn step taken up at once is handled.
-Waiting steps are still taken up as lag when their second sum is under a
-turn, because a frame judged just before the last of them need not be due,
-so the drain of a giant step could release it early. Steps that are each
-under a turn can therefore still carry schedule time close to four turns
-past a frame's key: two that start a lag sweep and two that wait in it.
-The key aliases only if the four steps, plus the time by which the frame's
-S was already past when it was judged (at most ``late_tolerance``), reach
-four turns. This is a limit of the unit, and no test reaches it.
-
-After a step of two turns or more, sorter keys of the frames held before it
-may alias into the future, so the sweep and the following drain release
-every sorter entry without the due test. The loader waits for the drain,
-which ends once the sorter, the queue and admission hold no frame from
-before the step. Frames admitted after the step are then in slot lists, and
-the due test applies again. A sweep after a step of one to two turns that
-was taken up at once keeps the due test, because the held frames' keys are
-less than three turns behind, well inside the four turns over which keys
+After a giant step the keys of the frames held before it may alias into
+the future, so the sweep and the drain that follows it release every sorter
+entry without the due test. This is the only release without the due test.
+The loader waits for the drain, which ends once the sorter, the queue and
+admission hold no frame from before the step. Frames judged during the
+sweep are in the queue and reach their slots only after the sweep, so the
+drain sees only frames judged before the step, all of them due. A lag
+sweep keeps the due test, because the held keys are then less than three
+turns behind schedule time, well inside the four turns over which keys
 compare exactly.
 
-For example, take two steps of 1.5 turns about 3,100 cycles apart, as in
-``hold_turn_steps_order``. The first is taken up at once and starts a
-sweep. Frames judged after it join the queue. The second arrives during the sweep and waits, so from then on the
-sorter releases without the due test and admission holds new frames before
-stage H. A frame that was judged before the second step joins the queue as
-usual, as a frame of the first step. Once the sweep and its queue are done
-and the sorter is empty, the second step is taken up and a second sweep
-walks the queued frames in slot order, while the frames held back meanwhile
-join its queue. Every frame judged between the two steps therefore leaves in
-S order. This matters because those frames can belong to one stream, whose
-order the block keeps across time changes. ``seq_hold`` is stalled from the second step until the first
-queue is admitted and the sorter is empty, 3,694 cycles in that test.
-While it is stalled, frames back up through seq into bufm, whose commit
-FIFO holds only a few, so frames from the radio are then dropped as no
-buffer although cells are free. The same holds for the other stalls of
-``seq_hold``, such as the walk after a step of about a turn, and the
-steps of less than a turn that wait during a sweep and add up to a turn or
-more. Steps under a turn in all stall admission only for a frame whose S
-lies more than a turn past the restart slot, which waits until the loader
-has caught up (5,826 cycles in ``hold_sub_sweep_under``). Steps of a
-turn or more in quick succession can therefore cost scheduled frames.
-
-Finally, a queued frame must lie within a turn of the restart slot. That
-holds when ``max_hold + late_tolerance`` leaves room below the horizon for
-the sweep and its queue (about 100 slots, 26 µs). A frame beyond it waits in
+A queued frame must lie within a turn of the restart slot. That holds when
+``max_hold + late_tolerance`` leaves room below the horizon for the sweep
+and its queue (about 100 slots, 26 µs). A frame beyond it waits in
 admission until the loader has caught up.
 
-A sweep can also start because the loader falls a turn behind through
-several forward steps of less than a turn each, for example two steps of
-0.6 turns while a walk waits for room in the sorter. A frame judged before
-the second step may then wait in admission with an S below the restart
-slot, while frames with a larger S wait in slot lists. The sweep marks it
-stale, so it goes ahead of the sweep into its slot and leaves before them
-(``hold_sub_lag_order``).
+Steps
+^^^^^
+
+tbase applies steps one at a time. A written step waits in tbase until
+``hold_tbase_ready`` (and egate's ready) is high, and tbase then commits it,
+raises ``tbase_step_busy`` and, a fixed number of cycles later, the step
+event. Hold is ready when the previous step has been taken up in full:
+
+* no walk, that is the loader has loaded the slot after the current one;
+* no sweep, sweep queue or drain;
+* no stale frame in admission;
+* no backward step waiting to be applied, and no retire time being computed.
+
+Ready is registered and also low in the two cycles after a step event and
+while busy is high, so it falls in the cycle after busy rises and stays low
+until the step shows in the state above. Because the loader has caught up
+when a step comes, the step alone decides how it is taken up:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - Taken up as
+   * - backward
+     - a new offset record, or a new retire time for the newest one
+   * - forward, under a turn
+     - loader lag. The loader walks the skipped slots.
+   * - forward, one to two turns
+     - loader lag with stale marks. Once the lag is over a turn (it nearly
+       always is), a lag sweep that keeps the due test.
+   * - forward, two turns or more
+     - a sweep and a drain without the due test
+
+Schedule time can jump as early as the cycle after the commit, before the
+step event. While busy is high, and in the cycle after it, the loader
+starts no load and no lag sweep, and no frame enters stage H, so the step
+event finds the loader and the frames in admission as they were at the
+commit. Frames already past stage H go on as frames of the earlier time.
+Stage H stays closed for two more cycles after a turn step, so that every
+frame judged against time before the step is marked stale.
+
+For example, take a step of +400 µs. The loader is left 1,563 slots behind,
+under a turn, so it walks. A frame that arrives during the walk with S
+200 µs ahead of schedule time lies 2,344 slots ahead of the loader, more
+than a turn, and its slot index would place it 296 slots ahead. It waits in
+admission, and ``seq_hold_ready`` stays low, until the walk has come within
+a turn of it, about 500 slots or 1,500 cycles later (``hold_step_400us``
+measures 1,466 cycles). Hold is ready again once the walk reaches the
+current slot, about 5,000 cycles after the step.
+
+The longest time from a step event to ready is that of a giant step: a
+sweep of the whole wheel, its queue, the drain and the walk from the
+restart slot back to the current slot, with egate taking released frames.
+The sweep takes 3 cycles a slot (6,144 cycles), plus a cycle for every
+frame it walks or queues. The queue takes 2 cycles a frame, and frames that
+arrive meanwhile join it. The walk back takes 3 cycles a slot over
+``late_tolerance``, two slots and the time the sweep and its queue took.
+With ``late_tolerance`` 20 µs and a frame every 10 cycles (the radio ingress
+rate of minimum frames) throughout, ``hold_giant_traffic`` measures 11,189
+cycles after a step of 2 ms. The bound is 12,000 cycles (33.3 µs) for
+``late_tolerance`` up to 20 µs, and it grows by 3 cycles for every further
+slot (11.7 cycles a µs) of ``late_tolerance``. The testbench checks it after
+every step.
 
 Sorter
 ^^^^^^
@@ -405,9 +372,10 @@ the oldest frame not yet handed to egate, at most ``late_tolerance`` plus a
 few cycles behind schedule time, to the slot after the current one, or after
 a walk to at most a turn ahead of the oldest. That is under two turns, given
 ``max_hold + late_tolerance`` within the horizon less two slots and an egate
-that never holds the head for as long as a turn (524 µs). After steps of two
-turns or more the sweep and the drain release without the due test, as
-described above. The key drops the
+that never holds the head for as long as a turn (524 µs). A step of under
+two turns leaves the oldest key less than three turns behind. After a giant
+step the sweep and the drain release without the due test, as described
+above. The key drops the
 16 fraction bits of S, so frames within the same nanosecond leave in the
 order they were inserted.
 
@@ -457,10 +425,8 @@ Latency
    * - Queue after a sweep
      - 2 cycles a frame (3 more for an overflow drop), alternating with new
        frames, then the walk from the restart slot
-   * - Forward step that arrives while an earlier one is handled
-     - waits for the rest of that sweep, its queue and drain. Waiting steps
-       that reach a turn and then a further turn also wait for an empty
-       sorter, then sweep like a step of two turns
+   * - Step event to ``hold_tbase_ready``
+     - at least 3. After a giant step at most 12,000 (see steps)
    * - Init after reset
      - ``NumSlots``
 
@@ -493,34 +459,21 @@ Meeting points
      - The write goes first and the release waits one cycle.
    * - Overflow drop and admission drop into the free FIFO
      - The overflow drop goes first.
-   * - Forward step during a walk
-     - The walk continues to the new current slot. If it then lags by more
-       than a turn, it becomes a sweep.
+   * - Step written while hold handles the one before
+     - It waits in tbase until ``hold_tbase_ready`` is high.
+   * - Frame in stage H or the pend register when a step is committed
+     - It goes on as a frame judged before the step. Frames before stage H
+       wait until the step is taken up.
    * - Forward step of two turns or more
      - Sweep and drain. A frame judged before the step goes ahead of the
        sweep if its slot is in range, and otherwise through the queue into
        the sorter. Frames judged after the step join the queue.
-   * - Forward step of any size during a sweep, its queue or a drain, or
-       while a stale frame is in admission
-     - The step waits until they are done. Once the waiting steps add up to
-       a turn, stage H is closed, and once a further turn has come, the due
-       test is off and the steps also wait for an empty sorter and are taken
-       up as a step of two turns. Otherwise they are taken up as lag of the
-       loader.
    * - Sweep, of any kind, with frames in admission
      - The frames are marked stale and go ahead of the sweep or join its
        queue before it starts.
-   * - Further forward steps while one waits
-     - Merged into the waiting step.
-   * - Forward step of a turn or more while frames judged before an earlier
-       one are still in admission
-     - The step waits until those frames have left admission. Their stale
-       mark stays set.
    * - Backward step with frames in admission
      - Applied when the offset stage is empty. Frames behind it see the new
        record, and frames ahead of it count in its boundary.
-   * - Backward step during another one
-     - Merged, the record keeps the first old offset.
    * - Third backward step with two records live
      - The oldest record becomes the floor.
 
@@ -898,15 +851,29 @@ The unit testbench ``dv/unit/hold/tb_hold.sv`` has its own model of the
 policies, the offset records and the slot counts, written from this
 section. It checks every frame's fate, drop reason, free request and S,
 checks that no frame reaches egate before S less the lead time or after a
-frame held earlier with a smaller S, and measures the wait from due (or from
+frame held earlier with a smaller S, that no frame is held longer than
+``max_hold`` plus one slot, and measures the wait from due (or from
 admission, for a late frame) to egate. In ``hold_backward_step``,
 ``hold_record_case``, ``hold_floor_record`` and ``hold_sub_mixed`` it also
 compares the unit's floor and records (boundary, offset and retire time)
 with its model once 16 cycles have passed since the model last changed
-them. ``abt_hold_checker`` also asserts that no frame enters stage H while
-waiting steps of a turn or more are held, and that outside a sweep and such
-a wait the loader is at most a slot ahead of schedule time and less than
-four turns behind it.
+them.
+
+The testbench applies steps as tbase does. A written step waits until
+``hold_tbase_ready`` is high, is committed with schedule time (or the
+offset) changed from the next cycle on, and its step event follows
+``StepLatency`` cycles after the commit (a testbench parameter, 4 by
+default), with ``tbase_step_busy`` high until then. The testbench checks that
+ready returns within 12,000 cycles of every step event.
+
+``abt_hold_checker`` asserts the handshake: a step event only after a
+commit (busy rising after a cycle with ready high), ready low from a step
+event until the unit has taken it up (no sweep, queue, drain or stale
+frame, the loader caught up and the records settled), and no frame judged
+while busy is high. It also asserts that no frame leaves the sorter before
+it is due except in the sweep and drain after a giant step, and that
+outside a sweep the loader is at most a slot ahead of schedule time and
+less than four turns behind it.
 
 .. list-table::
    :header-rows: 1
@@ -942,58 +909,47 @@ four turns behind it.
    * - ``hold_giant_step``
      - 31 frames held up to 100 µs ahead, then a forward step of five turns.
        Every held frame must leave in S order within 2,000 cycles.
+   * - ``hold_giant_traffic``
+     - frames held up to 250 µs ahead, a forward step of 2 ms, and a frame
+       every 10 cycles from the step event until ready is high again. No
+       frame may leave early or behind a frame with a smaller S.
    * - ``hold_sweep_traffic``
      - a frame every 10 cycles, with all policies and ``slot_limit`` 8,
        across forward steps of one and a half and of three turns.
        ``seq_hold_ready`` must never stay low for more than 40 cycles.
-   * - ``hold_stale_step``
-     - a step of three turns that lands just after a frame's late test, so
-       the frame goes ahead of the sweep
-   * - ``hold_epoch_steps``
-     - the model's deadlock: two steps of 1.5 turns about 20 cycles apart while a
-       walk is stalled on a full sorter, with one frame judged before the
-       first step and one between them. Every frame must leave within
-       60,000 cycles.
-   * - ``hold_turn_steps_8``, ``_9``, ``_16``
-     - the same with 8, 9 and 16 steps of 1.5 turns, 20 cycles apart. Frame
-       A waits in the pend register from before the first step, and frame B
-       is judged after the first step. Every frame must leave within 60,000
-       cycles and in S order.
-   * - ``hold_turn_train_8``, ``_9``, ``_16``
-     - the same with the steps after the first back to back, one a cycle
-   * - ``hold_turn_burst_8``, ``_16``
-     - all steps back to back, with A and B both judged before the first
-   * - ``hold_small_steps``
-     - a step of 1.5 turns and five steps of 0.9 turns 140 cycles apart
-       during its sweep. Every held frame must leave within 60,000 cycles
-       of the last step.
-   * - ``hold_sub_sweep_under``, ``_over``
-     - three steps of 0.33 and of 0.35 turns (0.99 and 1.05 turns in all),
-       20 cycles apart, during the sweep after a step of 1.5 turns. Every
-       frame held before them must leave within 30,000 cycles, and frames
-       sent after them get the usual checks of fate, S and order.
-   * - ``hold_sub_queue_under``, ``_over``
-     - the same steps, 5 cycles apart, while the queue of that sweep is
-       admitted
-   * - ``hold_sub_drain_under``, ``_over``
-     - the same steps during the drain after a step of three turns, with
-       egate stalled from near the end of the sweep so that ten frames are
-       still in the sorter
-   * - ``hold_sub_lag_order``
-     - two steps of 0.6 turns while a walk waits for room in the sorter,
-       frame A in the pend register and frame B in stage H, and frames with
-       a larger S in slot lists. The lag sweep must release A and B first.
-   * - ``hold_sub_mixed``
-     - four rounds of traffic with every policy, each followed by six
-       forward steps of 0.05 to 0.5 turns and backward steps of 10 to
-       100 µs at random, in alternate rounds during the sweep after a step
-       of 1.5 turns. The records are compared with the model.
+   * - ``hold_step_400us``
+     - a step of +400 µs, then frames during the walk, most with S more than
+       a turn ahead of the loader. Three rounds.
+   * - ``hold_stale_step``, ``hold_stale_lag``
+     - a step of three turns (a giant step) and of 1.5 turns (a lag sweep)
+       that lands while frame A waits in the pend register for room in a
+       full sorter, with egate stalled, and frame B waits in stage H. A must
+       be marked stale at the step.
+   * - ``hold_ahead_steps``
+     - steps of 0.95, 1.95, 0.95 and 0.95 turns written at once and applied
+       as soon as ready is high, with frames held. Three rounds.
+   * - ``hold_turn_run``
+     - ten steps of one to two turns, five written at once and five with
+       frames arriving between them
    * - ``hold_turn_steps_order``
-     - two steps of 1.5 turns about 3,100 cycles apart, the second during the
-       sweep of the first, with 200 frames judged between them and two more
-       (X and Y, ``max_hold`` 503 µs) whose S lies more than a turn past the
-       restart slot, so they wait in admission across the second step. Every
-       frame must leave in S order.
+     - two steps of 1.5 turns, the second written during the sweep of the
+       first, with 200 frames judged between them and two more (X and Y,
+       ``max_hold`` 503 µs) whose S lies more than a turn past the restart
+       slot. Every frame must leave in S order.
+   * - ``hold_small_steps``
+     - a step of 1.5 turns, then five steps of 0.9 turns written 100 cycles
+       apart during its sweep
+   * - ``hold_pending_sweep``, ``_queue``, ``_drain``
+     - three steps of 0.33 turns written during the sweep after a step of
+       1.5 turns, during its queue, or during the drain after a step of
+       three turns with egate stalled. None may be applied before the unit
+       is ready.
+   * - ``hold_sub_mixed``
+     - four rounds of traffic with every policy, each followed by six steps
+       written at random gaps, forward steps of 0.05 to 0.5 turns and
+       backward steps of 10 to 100 µs, in alternate rounds during the
+       sweep after a step of 1.5 turns. The records are compared with the
+       model.
 
 Measured with the seeds of ``dv/unit/hold/tests.list``:
 
@@ -1008,46 +964,34 @@ Measured with the seeds of ``dv/unit/hold/tests.list``:
      - 28 cycles (bound checked: 48)
    * - Earliest release
      - never before S less 128 ns (checked on every frame)
-   * - Last frame held across a forward step of three turns (a sweep), frames
-       held up to 100 µs ahead
-     - 1,202 cycles after the step
-   * - Last frame held across a forward step of five turns, frames held up to
-       100 µs ahead
-     - 1,169 cycles after the step (bound checked: 2,000)
+   * - Longest hold, ``max_hold`` 260 µs
+     - 91,734 cycles (bound checked: 93,684, ``max_hold`` plus one slot)
+   * - Step event to ready, giant step of 2 ms with a frame every 10 cycles
+       (``hold_giant_traffic``)
+     - 11,189 cycles (bound checked: 12,000)
+   * - Step event to ready, step of three turns with a frame every 10
+       cycles (``hold_sweep_traffic``), and of five turns with no traffic
+       (``hold_giant_step``)
+     - 10,250 and 6,936 cycles
+   * - Last frame held across a forward step of five turns, frames held up
+       to 100 µs ahead
+     - 1,172 cycles after the step (bound checked: 2,000)
    * - Longest run of ``seq_hold_ready`` low, a frame every 10 cycles across
        sweeps
      - 0 cycles (bound checked: 40)
-   * - Last frame held across a 300 µs forward step
-     - 3,242 cycles after the step
-   * - Last frame held across 8, 9 or 16 steps of 1.5 turns, egate stalled
-       until 40 cycles after the last step (``hold_turn_steps_*`` and
-       ``hold_turn_train_*``)
-     - 7,505 cycles after the last step (bound checked: 60,000)
-   * - Longest run of ``seq_hold_ready`` low across a second turn step that
-       waits (``hold_turn_steps_order``)
-     - 3,694 cycles
-   * - Last frame held before steps of under a turn that wait, after the
-       last of them (``hold_small_steps``, ``hold_sub_*``)
-     - 483 cycles (five steps of 0.9 turns in a sweep), 2,060 (in a sweep),
-       4,428 (in a queue of 553 frames), 11 (in a drain), 2,907 (lag sweep
-       of two steps of 0.6 turns). Bound checked: 30,000
-   * - Longest run of ``seq_hold_ready`` low while steps of under a turn
-       wait in a sweep (``hold_sub_sweep_*``)
-     - 5,853 cycles
+   * - Longest run of ``seq_hold_ready`` low in a walk, frames more than a
+       turn ahead of the loader (``hold_step_400us``, ``hold_ahead_steps``)
+     - 1,466 and 1,810 cycles
 
 The model decides a frame's fate at its handshake, and the unit decides it
-a few cycles later, so the tests keep steps 40 cycles clear of frames in
-admission and keep release times 500 ns clear of the policy thresholds.
-``hold_stale_step`` is the exception. Its step lands 6 cycles after the
-handshake, after the late test, so the unit's decision matches the model's.
-Frames admitted within 8,000 cycles of a step are left out of the wait
-bound. In ``hold_sweep_traffic`` that window is 12,000 cycles, which covers
-the sweep, its queue and the walk from the restart slot, and in
-``hold_turn_steps_order`` it is 40,000 cycles, which covers two sweeps, and
-in ``hold_small_steps`` and the ``hold_sub_*`` tests it is 60,000 cycles. These
-tests send no frame while steps come, because stage H can be closed while
-steps wait and a frame in admission would be judged later than the model
-assumes. The
-``hold_turn_*`` tests wait 20,000 cycles after the last frame has left
-before they send more, because a step that waited gets a sweep of its own
-and frames held back by it would be judged later than the model assumes.
+when the frame enters stage H. That can be a few cycles later, or up to a
+walk's admission stall (about 2,000 cycles) later, so the random frames
+keep 8 µs from the policy thresholds. The testbench accepts no frame from
+40 cycles before a commit until the step event, and frames already in the
+unit by then have been judged. ``hold_stale_step`` and ``hold_stale_lag``
+time their step so that A and B have been judged before the commit. Frames
+admitted within 8,000 cycles of a step are left out of the wait bound. In
+``hold_sweep_traffic`` that window is 12,000 cycles, which covers the sweep,
+its queue and the walk from the restart slot, in ``hold_step_400us`` and
+the stale tests 20,000, in ``hold_turn_steps_order`` 40,000, and in the
+other step tests 60,000.

@@ -624,7 +624,7 @@ module tb_hold #(
 
   // A delta that keeps clear of the policy thresholds. The unit judges a
   // frame when it enters stage H, which can be a walk's admission stall
-  // (up to about 1,500 cycles, 4.2 us) after the handshake.
+  // (up to about 2,000 cycles, 5.6 us) after the handshake.
   function automatic longint pick_delta(int early_pct, int late_pct);
     int roll;
     longint mh;
@@ -632,10 +632,10 @@ module tb_hold #(
     mh   = longint'(cfg.max_hold);
     lt   = longint'(cfg.late_tolerance);
     roll = $urandom_range(99);
-    if (roll < early_pct) return mh + 5000 + $urandom_range(20000);
-    if (roll < early_pct + late_pct) return -lt - 5000 - $urandom_range(20000);
-    if (roll < early_pct + late_pct + 10) return -longint'($urandom_range(int'(lt) - 5000, 5000));
-    return longint'($urandom_range(int'(mh) - 5000, 5000));
+    if (roll < early_pct) return mh + 8000 + $urandom_range(20000);
+    if (roll < early_pct + late_pct) return -lt - 8000 - $urandom_range(20000);
+    if (roll < early_pct + late_pct + 10) return -longint'($urandom_range(int'(lt) - 8000, 8000));
+    return longint'($urandom_range(int'(mh) - 8000, 8000));
   endfunction
 
   task automatic idle(int cycles);
