@@ -22,9 +22,11 @@ module abt_egate
     output abt_qbv_status_t                 egate_csr_qbv_status,
     output logic                            egate_csr_qbv_switched,
 
-    input abt_time_t tbase_local_time,
-    input abt_time_t tbase_sched_time,
-    input abt_step_t tbase_step,
+    input  abt_time_t tbase_local_time,
+    input  abt_time_t tbase_sched_time,
+    input  abt_step_t tbase_step,
+    input  logic      tbase_step_busy,
+    output logic      egate_tbase_ready,
 
     input  logic      seq_egate_valid,
     output logic      seq_egate_ready,
@@ -85,6 +87,8 @@ module abt_egate
       .egate_csr_qbv_switched(egate_csr_qbv_switched),
       .tbase_local_time      (tbase_local_time),
       .tbase_step            (tbase_step),
+      .tbase_step_busy       (tbase_step_busy),
+      .egate_tbase_ready     (egate_tbase_ready),
       .gcl_pause             (gcl_pause),
       .gcl_settled           (gcl_settled),
       .gcl_gates             (gcl_gates),

@@ -19,8 +19,10 @@ module abt_egate_gcl
     output abt_qbv_status_t                 egate_csr_qbv_status,
     output logic                            egate_csr_qbv_switched,
 
-    input abt_time_t tbase_local_time,
-    input abt_step_t tbase_step,
+    input  abt_time_t tbase_local_time,
+    input  abt_step_t tbase_step,
+    input  logic      tbase_step_busy,
+    output logic      egate_tbase_ready,
 
     // Running list
     output logic                            gcl_pause,
@@ -332,7 +334,7 @@ module abt_egate_gcl
     rem_start       = 1'b0;
     rem_for_realign = 1'b0;
     if (rem_user_q == RemFree && fin_q == FinIdle && !step && !change && !rewrite &&
-        !cycle_carry_q) begin
+        !cycle_carry_q && !tbase_step_busy) begin
       if (realign_q && oper_valid_q) begin
         rem_start       = 1'b1;
         rem_for_realign = 1'b1;
@@ -341,6 +343,12 @@ module abt_egate_gcl
       end
     end
   end
+
+  // A step is taken only with nothing computed or waiting to be. A start
+  // held back by tbase_step_busy keeps ready low, so tbase cannot commit the
+  // next step before the one in flight has been taken up.
+  assign egate_tbase_ready = (rem_user_q == RemFree) && (fin_q == FinIdle) && !realign_q &&
+                             !switch_calc_q;
 
   // Operands of the run in progress. Each stays put while its user runs,
   // because anything that moves it also drops the run.

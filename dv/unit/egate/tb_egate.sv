@@ -44,27 +44,50 @@ module tb_egate;
   assign local_time = {time_acc_q[95:32], time_acc_q[31:16]};
   assign sched_time = {sched_acc[95:32], sched_acc[31:16]};
 
+  // A step waits for egate_tbase_ready, then tbase_step_busy is high from
+  // the clock after the commit up to the clock of the event, which comes
+  // step_latency clocks after the commit with the time change
+  int               step_latency = 3;
+  logic             step_busy = 1'b0;
+  int               step_count;
+  bit               step_aimed = 1'b0;
+  logic      [95:0] step_target;
+  logic             egate_ready;
+
   always @(posedge clk) begin
     logic [95:0] step96;
     logic [39:0] next_incr;
     step96 = {{16{step_size[79]}}, step_size} << 16;
+    if (step_aimed) begin
+      step96 = step_target - time_acc_q;
+    end
     next_incr = wobble ? IncrNominal + 40'($urandom_range(0, 32'h1000_0000)) - 40'h0800_0000 :
         IncrNominal;
     incr_q <= next_incr;
     step.valid <= 1'b0;
-    step.size <= step_size;
+    step.size <= 80'($signed(step96) >>> 16);
+
+    // Handshake
+    if (!step_busy && (step_requests != steps_done) && egate_ready && rst_n) begin
+      step_busy  <= 1'b1;
+      step_count <= step_latency;
+    end else if (step_busy) begin
+      step_count <= step_count - 1;
+      if (step_count == 0) step_busy <= 1'b0;
+    end
+
     if (time_loads != time_loads_done) begin
       time_acc_q      <= {time_load_ns, 32'd0};
       sched_off_q     <= '0;
       time_loads_done <= time_loads;
-    end else if (step_requests != steps_done) begin
+    end else if (step_busy && step_count == 1) begin
       step_cyc   <= cyc;
       time_acc_q <= time_acc_q + {56'd0, incr_q} + step96;
       if (step96[95]) begin
         sched_off_q <= sched_off_q - step96;
       end
       step.valid <= 1'b1;
-      steps_done <= step_requests;
+      steps_done <= steps_done + 1;
     end else begin
       time_acc_q <= time_acc_q + {56'd0, incr_q};
     end
@@ -85,11 +108,19 @@ module tb_egate;
 
   longint last_step_cyc = -1000000;
 
+  // Returns in the clock after the step is applied, with the clocks it
+  // waited from the request
+  longint step_held;
+
   task automatic do_step(input longint signed ns);
+    longint asked = cyc;
     step_size = 80'(ns) << 16;
+    step_aimed = 1'b0;
     step_requests++;
     @(posedge clk);
+    while (steps_done != step_requests) @(posedge clk);
     last_step_cyc = cyc;
+    step_held = cyc - asked;
     @(posedge clk);
   endtask
 
@@ -145,6 +176,8 @@ module tb_egate;
       .tbase_local_time      (local_time),
       .tbase_sched_time      (sched_time),
       .tbase_step            (step),
+      .tbase_step_busy       (step_busy),
+      .egate_tbase_ready     (egate_ready),
       .seq_egate_valid       (seq_valid),
       .seq_egate_ready       (seq_ready),
       .seq_egate_desc        (seq_desc),
@@ -1544,9 +1577,16 @@ module tb_egate;
       t0 = cyc;
       do_step(size);
       if (k >= 4) begin
-        // Another step while the first is being realigned
+        // Another step written while the first is being realigned waits
+        // for the remainder engine
         wait_cycles($urandom_range(10, 60));
         do_step(-size / 3);
+        $display("step %0d: second step held %0d clocks", k, step_held);
+        if (step_held < 20) begin
+          $display("ERROR: second step expected held until the realignment ends seen %0d clocks",
+                   step_held);
+          errors++;
+        end
       end
       while (!u_dut.u_gcl.engine_settled && cyc < t0 + 2000) @(posedge clk);
       $display("step %0d: realigned in %0d cycles", k, cyc - t0);
@@ -1954,14 +1994,12 @@ module tb_egate;
   longint find_lag = -1;
 
   task automatic step_to(longint target);
-    logic [95:0] acc_now;
-    logic [95:0] step96;
     @(negedge clk);
-    acc_now = time_acc_q;
-    step96 = {target[63:0], 32'h8000_0000} - acc_now - 96'(find_lag) * {56'd0, incr_q};
-    step_size = 80'($signed(step96) >>> 16);
+    step_target = {target[63:0], 32'h8000_0000} - 96'(find_lag) * {56'd0, incr_q};
+    step_aimed = 1'b1;
     step_requests++;
     @(posedge clk);
+    while (steps_done != step_requests) @(posedge clk);
     last_step_cyc = cyc;
     @(posedge clk);
   endtask
@@ -2461,6 +2499,7 @@ module tb_egate;
     if (!$value$plusargs("test=%s", test_name)) test_name = "startup";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 3000000;
+    if (!$value$plusargs("step_latency=%d", step_latency)) step_latency = 3;
     process::self().srandom(seed);
     void'($urandom(seed));
     errors            = 0;
