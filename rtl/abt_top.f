@@ -21,6 +21,7 @@ rtl/abt_csr_qbv.sv
 rtl/abt_csr_table.sv
 rtl/abt_csr_time.sv
 rtl/abt_egate.sv
+rtl/abt_egate_engine.sv
 rtl/abt_egate_gcl.sv
 rtl/abt_egate_list.sv
 rtl/abt_egate_lookup.sv
@@ -28,6 +29,7 @@ rtl/abt_egate_queue.sv
 rtl/abt_egate_remainder.sv
 rtl/abt_egate_runs.sv
 rtl/abt_egate_select.sv
+rtl/abt_egate_switch.sv
 rtl/abt_egate_tx.sv
 rtl/abt_hold.sv
 rtl/abt_hold_add.sv

@@ -69,7 +69,12 @@ module abt_egate_checker
     input logic list_change,
     input logic list_rewrite,
     input logic time_step,
-    input logic enable_set
+    input logic enable_set,
+
+    // Step handshake
+    input logic tbase_step_busy,
+    input logic remainder_start,
+    input logic remainder_idle
 );
 
   logic handshake;
@@ -192,6 +197,13 @@ module abt_egate_checker
     (list_change || list_rewrite || time_step || enable_set) |=>
         !(egate_bufm_req_valid && !$past(egate_bufm_req_valid)) [*5]);
 
+  // A step lands on an idle remainder engine, which starts nothing while
+  // tbase has a step in flight
+  a_busy_no_start :
+  assert property (@(posedge clk) disable iff (!rst_n) tbase_step_busy |-> !remainder_start);
+  a_step_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) time_step |-> remainder_idle);
+
   // Inputs are not held off for long
   a_seq_stall :
   assert property (@(posedge clk) disable iff (!rst_n || !init_done)
@@ -235,26 +247,29 @@ bind abt_egate abt_egate_checker u_abt_egate_checker (
     .ready_push_ready      (u_tx.ready_in_ready),
     .head_valid            (u_queue.head_valid_q),
     .queue_empty           (u_queue.empty_q),
-    .lookup_query          (u_gcl.query_valid),
-    .lookup_flush          (u_gcl.query_flush),
-    .lookup_found          (u_gcl.found_valid),
-    .lookup_miss           (u_gcl.found_miss),
-    .lookup_pos            (u_gcl.u_lookup.query_pos_q),
-    .lookup_cycle          (u_gcl.oper_cycle_q),
-    .engine_read           (u_gcl.engine_read),
-    .slot_start            (u_gcl.list_slot.start_ns),
-    .slot_end              (u_gcl.list_slot.end_ns),
+    .lookup_query          (u_gcl.u_engine.query_valid),
+    .lookup_flush          (u_gcl.u_engine.query_flush),
+    .lookup_found          (u_gcl.u_engine.found_valid),
+    .lookup_miss           (u_gcl.u_engine.found_miss),
+    .lookup_pos            (u_gcl.u_engine.u_lookup.query_pos_q),
+    .lookup_cycle          (u_gcl.u_engine.oper_cycle_q),
+    .engine_read           (u_gcl.u_engine.engine_read),
+    .slot_start            (u_gcl.u_engine.list_slot.start_ns),
+    .slot_end              (u_gcl.u_engine.list_slot.end_ns),
     .beat_fire             (u_tx.beat_fire),
     .beat_last             (bufm_egate_beat.last),
     .beat_keep             (bufm_egate_beat.keep),
     .beat_index            (u_tx.wr_beat_q),
     .frame_beats           (u_tx.wr_frame_q.beats),
     .frame_tail            (u_tx.wr_frame_q.tail),
-    .table_read            (u_gcl.engine_read),
+    .table_read            (u_gcl.table_read),
     .ends_read             (u_gcl.ends_read),
     .list_change           (u_gcl.change),
     .list_rewrite          (u_gcl.rewrite),
     .time_step             (tbase_step.valid),
-    .enable_set            (csr_qbv_ctl.enable && !u_gcl.enable_q)
+    .enable_set            (csr_qbv_ctl.enable && !u_gcl.enable),
+    .tbase_step_busy       (tbase_step_busy),
+    .remainder_start       (u_gcl.u_switch.rem_start),
+    .remainder_idle        ((u_gcl.u_switch.rem_user_q == 2'd0) && (u_gcl.u_switch.fin_q == 2'd0))
 );
 // verilator lint_on SYNCASYNCNET

@@ -10,6 +10,8 @@ rtl/abt_egate_list.sv
 rtl/abt_egate_lookup.sv
 rtl/abt_egate_remainder.sv
 rtl/abt_egate_runs.sv
+rtl/abt_egate_switch.sv
+rtl/abt_egate_engine.sv
 rtl/abt_egate_gcl.sv
 rtl/abt_egate_queue.sv
 rtl/abt_egate_select.sv

@@ -93,6 +93,11 @@ module tb_egate;
     end
   end
 
+  // Last clock a realignment set the cycle start
+  longint realign_cyc = -1;
+
+  always @(posedge clk) if (u_dut.u_gcl.realign_done) realign_cyc <= cyc;
+
   // Accumulator of the last 1,024 clocks, as seen at each edge
   logic [95:0] acc_ring[1024];
   longint      step_cyc = -1;
@@ -576,9 +581,9 @@ module tb_egate;
       i_old  = gate_model.entry_at(t - 30 - cs_old);
       if (cs_new == cs_old && i_new == i_old) begin
         gate_samples++;
-        if (u_dut.u_gcl.gates_q != gate_model.gates[i_new]) begin
+        if (u_dut.u_gcl.u_engine.gates_q != gate_model.gates[i_new]) begin
           $display("ERROR: gates at %0d ns expected %02x (entry %0d) seen %02x", t,
-                   gate_model.gates[i_new], i_new, u_dut.u_gcl.gates_q);
+                   gate_model.gates[i_new], i_new, u_dut.u_gcl.u_engine.gates_q);
           errors++;
         end else begin
           for (int c = 0; c < 8; c++) begin
@@ -587,7 +592,7 @@ module tb_egate;
             if (!gate_model.gates[i_new][c]) continue;
             close = gate_model.close_after(t - 6, c);
             // The engine keeps the entry's start and each class's run from it
-            seen = u_dut.u_gcl.entry_start_q + 32'(u_dut.u_gcl.entry_runs_q[c]);
+            seen = u_dut.u_gcl.u_engine.entry_start_q + 32'(u_dut.u_gcl.u_engine.entry_runs_q[c]);
             if (close >= 0 && 32'(close) != seen) begin
               $display("ERROR: class %0d close at %0d ns expected %0d seen %0d", c, t, 32'(close),
                        seen);
@@ -610,14 +615,16 @@ module tb_egate;
   int                  finds = 0;
 
   always @(posedge clk) begin
-    if (rst_n && u_dut.u_gcl.query_valid && !u_dut.u_gcl.advance) begin
+    if (rst_n && u_dut.u_gcl.u_engine.query_valid && !u_dut.u_gcl.u_engine.advance) begin
       find_cyc     <= cyc;
-      find_pos     <= longint'(u_dut.u_gcl.query_pos);
+      find_pos     <= longint'(u_dut.u_gcl.u_engine.query_pos);
       find_index   <= -1;
       find_waiting <= 1'b1;
       finds        <= finds + 1;
     end else if (rst_n && find_waiting) begin
-      if (u_dut.u_gcl.engine_read && find_index < 0) find_index <= int'(u_dut.u_gcl.found_index);
+      if (u_dut.u_gcl.u_engine.engine_read && find_index < 0) begin
+        find_index <= int'(u_dut.u_gcl.u_engine.found_index);
+      end
       if (u_dut.u_gcl.engine_settled) begin
         find_settle_cyc <= cyc;
         find_waiting    <= 1'b0;
@@ -1579,12 +1586,13 @@ module tb_egate;
       if (k >= 4) begin
         // Another step written while the first is being realigned waits
         // for the remainder engine
+        longint first_cyc = last_step_cyc;
         wait_cycles($urandom_range(10, 60));
         do_step(-size / 3);
         $display("step %0d: second step held %0d clocks", k, step_held);
-        if (step_held < 20) begin
-          $display("ERROR: second step expected held until the realignment ends seen %0d clocks",
-                   step_held);
+        if (realign_cyc <= first_cyc || realign_cyc >= step_cyc) begin
+          $display("ERROR: second step expected after the realignment at %0d seen at %0d",
+                   realign_cyc, step_cyc);
           errors++;
         end
       end
@@ -1596,7 +1604,7 @@ module tb_egate;
       end
       wait_cycles(20);
       begin
-        longint seen = longint'(u_dut.u_gcl.cycle_start_q);
+        longint seen = longint'(u_dut.u_gcl.u_engine.cycle_start_q);
         longint pos = longint'(local_time.ns) - seen;
         if (((seen - sw) % 10000) != 0 || pos < 0 || pos >= 10000 + 16) begin
           $display("ERROR: cycle start after step expected %0d seen %0d", gate_model.cycle_start(
@@ -1702,10 +1710,10 @@ module tb_egate;
         $display("switch after step at %0d, cycle start %0d", sw, first_hi);
       end
     end
-    gate_model.load(longint'(u_dut.u_gcl.cycle_start_q), 6000, 2, list_gates, list_iv);
-    if (((longint'(u_dut.u_gcl.cycle_start_q) - base) % 6000) != 0) begin
+    gate_model.load(longint'(u_dut.u_gcl.u_engine.cycle_start_q), 6000, 2, list_gates, list_iv);
+    if (((longint'(u_dut.u_gcl.u_engine.cycle_start_q) - base) % 6000) != 0) begin
       $display("ERROR: cycle start expected base plus whole cycles seen %0d",
-               u_dut.u_gcl.cycle_start_q);
+               u_dut.u_gcl.u_engine.cycle_start_q);
       errors++;
     end
     traffic(60, 1000, 10, 40);
@@ -1734,7 +1742,7 @@ module tb_egate;
         $display("switch after a step during its computation at %0d", sw);
       end
     end
-    gate_model.load(longint'(u_dut.u_gcl.cycle_start_q), 5000, 2, list_gates, list_iv);
+    gate_model.load(longint'(u_dut.u_gcl.u_engine.cycle_start_q), 5000, 2, list_gates, list_iv);
     gate_check_after = longint'(local_time.ns) + 100;
     traffic(60, 1000, 10, 40);
     wait_drained(200000);
@@ -1764,7 +1772,7 @@ module tb_egate;
         $display("switch after a late entry write at %0d, %0d ns after the base", sw, sw - base);
       end
     end
-    gate_model.load(longint'(u_dut.u_gcl.cycle_start_q), 4000, 2, list_gates, list_iv);
+    gate_model.load(longint'(u_dut.u_gcl.u_engine.cycle_start_q), 4000, 2, list_gates, list_iv);
     traffic(40, 1000, 10, 40);
     wait_drained(200000);
   endtask
@@ -1807,7 +1815,7 @@ module tb_egate;
     wait_drained(200000);
     begin
       longint t = longint'(local_time.ns);
-      longint seen = longint'(u_dut.u_gcl.cycle_start_q);
+      longint seen = longint'(u_dut.u_gcl.u_engine.cycle_start_q);
       if (seen != gate_model.cycle_start(t) && seen != gate_model.cycle_start(t) - 960) begin
         $display("ERROR: engine cycle start expected %0d seen %0d", gate_model.cycle_start(t), seen);
         errors++;
