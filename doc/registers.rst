@@ -639,7 +639,7 @@ bank. In the clock of the switch OPER_BANK flips, OPER_VALID is 1,
 CHANGE_PENDING falls and QBV_SWITCH is raised. Both banks read back as
 they were written, and QBV_ENTRY_CTRL then writes the bank that was in
 force before. The switch instant is the first cycle start of the new list
-at or after the base time and at least 4,096 ns after the request, as
+at or after the base time and at least 8,192 ns after the request, as
 given in the egate section.
 
 On the wire the change starts earlier than the switch. While a change is
@@ -654,10 +654,12 @@ open in every entry of the list in force may start a frame. Egate chooses
 no frame in the cycle of a CHANGE write, of a QBV_ENTRY_CTRL write while
 CHANGE_PENDING is 1, or of ENABLE being set, nor in the four cycles
 after it, so every frame chosen later is judged against the new values. A
-frame already chosen or on the wire is not recalled. An entry write to the
-pending list counts as a new request with the same base time, cycle time
-and length, so the switch moves to a cycle start at least 4,096 ns after
-the write.
+frame already chosen or on the wire is not recalled. It still leaves the
+wire before the switch, because the margin is longer than a 9,212-byte
+frame on the wire (7,389 ns) plus the 128 ns start allowance. An entry
+write to the pending list counts as a new request with the same base time,
+cycle time and length, so the switch moves to a cycle start at least
+8,192 ns after the write.
 
 Stream tables
 ~~~~~~~~~~~~~

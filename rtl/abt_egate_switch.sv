@@ -46,7 +46,7 @@ module abt_egate_switch
     output logic        admin_ready
 );
 
-  localparam logic [31:0] SwitchMarginNs = 32'd4096;
+  localparam logic [31:0] SwitchMarginNs = 32'd8192;
   // Switch instants further away than this are not near enough to matter
   localparam int unsigned NearW = 30;
 

@@ -27,8 +27,9 @@ Structure
                        flops          |                     v          rdesc, beats
                                       |                  staging and transmit --> m_eth_*
                   gcl: list RAM,   ---+                  beat FIFO, due compare,
-                       lookup, cycle engine,             correctionField patch
-                       run table, remainder
+                       switch, remainder,                correctionField patch
+                       cycle engine, lookup,
+                       run table
 
 =========================  ============================================================
 file                       contents
@@ -37,7 +38,9 @@ abt_egate.sv               unit top, start-up gating of the inputs
 abt_egate_pkg.sv           queue entry, frame record and run table row types
 abt_egate_queue.sv         class queues (next RAM, entry RAM, heads and tails)
 abt_egate_select.sv        eligibility pipeline, strict priority, bufm request, drops
-abt_egate_gcl.sv           cycle engine, change requests, realignment, switch bound
+abt_egate_gcl.sv           gate list top: list RAM, run table, merge of both lists for selection
+abt_egate_switch.sv        change requests, remainder use, switch instant and its bound
+abt_egate_engine.sv        cycle engine and its lookup
 abt_egate_list.sv          both gate list banks in one RAM, read-back port
 abt_egate_lookup.sv        two-level search of the running entry by position
 abt_egate_runs.sv          end offsets, run table and longest window per class, table RAM
@@ -61,6 +64,8 @@ port                           dir    meaning
 ``tbase_local_time``           in     local time, runs the gate list and the correction
 ``tbase_sched_time``           in     schedule time, compared with S
 ``tbase_step``                 in     step event, starts a realignment
+``tbase_step_busy``            in     a step committed by tbase has not yet raised its event
+``egate_tbase_ready``          out    remainder engine idle, tbase may commit a step
 ``seq_egate_*``                in     ordinary frames, valid/ready with ``abt_desc_t``
 ``hold_egate_*``               in     time-gated frames, with ``hold_egate_sched`` = S
 ``egate_bufm_req_*``           out    read or discard request by head cell
@@ -182,7 +187,7 @@ test as above, so a frame started before W ends before its class's gate
 closes under whichever list runs at each instant of its transmission.
 
 Until W is known (75 clocks after the request, or after a realignment), we
-use the earliest instant the switch can have, T + 4,096 ns with T the local
+use the earliest instant the switch can have, T + 8,192 ns with T the local
 time when the computation starts, and r = 0. Until the new list's run
 table is ready we use r = 0. Both only delay frames. A step, a new request
 and an entry write to the pending list make W unknown again in their own
@@ -204,17 +209,15 @@ entry write) and the four clocks after it, every frame whose bufm request
 is raised after that clock is judged against the new bound. A frame whose
 request is raised in that clock or earlier was chosen before the request.
 It leaves as committed and is not judged again. The switch lies at least
-4,096 ns after the request, so such a frame can run into a gate that the
-new list closes only if it is longer than 4,936 bytes (3,968 ns on the
-wire).
+8,192 ns after the request, which is longer than the longest frame on the
+wire (9,212 bytes, 7,389 ns) plus the start allowance, so such a frame
+always leaves the wire before W.
 
 For example, a 9,212-byte class 0 frame is requested while the running
 list keeps class 0 open, and a change request follows 2 clocks later with
-a switch at W = T + 4,296 ns to a list that closes class 0 for its first
-2 us. The frame started before the request, so it runs into the closed
-gate for about 3,100 ns. Had the request come 2 clocks before the frame's
-request instead, the frame would have been held and started at about
-W + 2,060 ns.
+a switch at W = T + 8,392 ns to a list that closes class 0 for its first
+2 us. The frame starts within the 128 ns allowance of its request and
+leaves the wire at least 850 ns before W.
 
 Gate-window drop
 ^^^^^^^^^^^^^^^^
@@ -319,20 +322,20 @@ Change requests
 ``list_length``, sets ``change_pending`` and starts two computations, the
 switch instant and the run table of the admin bank. The switch instant is
 the first cycle start of the new list at or after both the base time and
-T + 4,096 ns, where T is local time in the clock the computation starts.
+T + 8,192 ns, where T is local time in the clock the computation starts.
 That is the clock after the request (an entry write to the pending list
 counts as a request with the same base, cycle time and length), or after
 a step the clock the remainder engine is free again:
 
-* base >= T + 4,096: the switch is at base.
+* base >= T + 8,192: the switch is at base.
 * otherwise: the switch is at T' + (cycle_time - r), or at T' if r = 0,
-  where T' = T + 4,096 and r = (T' - base) mod cycle_time.
+  where T' = T + 8,192 and r = (T' - base) mod cycle_time.
 
 The remainder comes from a restoring shift-and-subtract over the 64-bit
 difference, one bit per clock, with one 32-bit subtract per step. The
 instant is known 75 clocks after the request. The run table takes about
 4 clocks per entry in each of three passes (768 clocks for 64 entries,
-2.1 us), which the 4,096 ns margin covers. The first pass walks the entries
+2.1 us), which the 8,192 ns margin covers. The first pass walks the entries
 forward and finds each entry's end offset, which is the interval sum
 clamped to the cycle time as described above. It writes the offsets in
 rows of eight and leaves the gates and duration of each entry in its table
@@ -427,6 +430,17 @@ entry, whatever the entry. The testbench measured 85 clocks for every
 single step of +-100 us, into the first, a middle and the last of 64
 entries and onto an entry boundary.
 
+Steps are applied one at a time, so a step never lands in a realignment
+or in the computation of a switch instant. ``egate_tbase_ready`` is high
+while the remainder engine is idle and neither a realignment nor a switch
+instant waits to start, and tbase commits a step only in a clock in which
+it is high. From the clock after the commit up to the step event tbase
+holds ``tbase_step_busy`` high, and in that time we start no remainder
+computation. A change request that arrives then waits until busy falls,
+and the step event restarts it anyway. After the event ready stays low
+until the realignment and any switch instant it drops have been computed
+again, which takes about 75 clocks for each.
+
 Release
 ^^^^^^^
 
@@ -519,7 +533,8 @@ entry write while a change is pending                  a new request with the sa
 entry write while no change is pending                 the admin bank changes, the running list does not
 change request in the clock of a switch                the switch waits, the new request is computed
 step while a change is pending                         the instant is dropped in the step's clock and computed again after the realignment
-step while a realignment runs                          the realignment starts again (measured 121 and 143 clocks)
+step written while a realignment runs                  held in tbase until the remainder engine is idle, settled 167 clocks after the first
+change request while tbase_step_busy is high           its computation starts once busy falls, and again after the step
 step and change request together                       realignment first, then the switch instant
 switch while a realignment runs                        cannot happen, a step drops the instant and a miss follows a switch
 ``enable`` toggled                                     takes effect in the next clock, the list keeps running
@@ -614,7 +629,11 @@ beat every 2.3 clocks on average and 6 idle clocks after each frame,
 because the start allowance assumes that pace. With a MAC that takes beats
 at a random 45% duty a frame was seen to end 2 ns after its gate closed in
 one run of 32. The other tests drive ``m_eth_tready`` at random duty from
-5% to 100%.
+5% to 100%, except ``line_rate``. Its MAC runs at exactly 10 Gb/s
+(125/36 bytes a clock). It keeps its byte credit in 1/36 byte, charges the
+last beat of a frame 24 more bytes for FCS, preamble and gap, and raises
+``tready`` in the clock the wire becomes free. A ready clock without a
+beat counts as idle.
 
 ===============  ==============================================================================================================================================
 test             scenario
@@ -627,7 +646,7 @@ release          400 held frames on an idle port, release delay distribution
 jumbo            a 9,212-byte best-effort frame on the wire when a held frame falls due
 sync             300 Syncs, tagged and untagged, random times, increment changing every clock
 backpressure     ``m_eth_tready`` duty from 5% to 100%
-step             six steps of +-100 us, two of them during a realignment
+step             six steps of +-100 us, the last two each followed 10 to 60 clocks later by a step that must wait in tbase until the realignment is done
 reset            reset in mid-frame, an offer in the first clock after reset
 pending          entry writes while a change is pending, one of them 1 us before the switch instant, a step past a pending base time
 rate             300 frames of 60 bytes back to back with 8 clocks of bufm latency
@@ -636,7 +655,8 @@ staging          long queues of mixed lengths on a paced MAC, the 8-beat start r
 lookup           64-entry list: steps of +-100 us into the first, a middle and the last entry, a step whose lookup position equals the end of entry 31, switches into entries 0, 31 and 63 behind entries of interval 0, lookup to settled within 9 clocks
 short            64 entries of 15 ns with 60-byte frames of the two classes they open, requests outside the limits
 switch_guard     a 9,212-byte class 0 frame ready 3 us before a switch to a list that closes class 0 at W, at W + 3 us and at W + 10 us, and a 5,000-byte frame kept for the new list instead of dropped
-switch_request   a 9,212-byte class 0 frame and a change request, or an entry write to the pending list, from 6 clocks before its bufm request to 6 clocks after, with a new list that closes class 0 at W and one that keeps it open, 52 runs
+switch_request   a 9,212-byte class 0 frame and a change request, or an entry write to the pending list, from 6 clocks before its bufm request to 6 clocks after, with a new list that closes class 0 at W and one that keeps it open, 52 runs, every frame left as committed off the wire before any gate the new list closes
 guard_edge       held frames of 60, 1,514, 4,937 and 9,212 bytes whose S + need lies 3 or 1 ns before, at, or 1 or 3 ns after the close of their window
 switch_open      class 2 heads of 6,026 (the longest kept), 6,020, 5,000 and 1,000 bytes whose only window is the first 5 us of the new list, each sent in that first window
+line_rate        300 back-to-back 60-byte frames from seq, from hold and from both into a MAC at exactly 10 Gb/s, with 8 and with 11 clocks of bufm latency, each frame started in the first clock the MAC is ready
 ===============  ==============================================================================================================================================

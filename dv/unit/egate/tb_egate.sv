@@ -93,10 +93,17 @@ module tb_egate;
     end
   end
 
-  // Last clock a realignment set the cycle start
+  // Last clock a realignment set the cycle start, and last clock a switch
+  // instant became known
   longint realign_cyc = -1;
+  longint instant_cyc = -1;
+  logic   instant_known_was = 1'b0;
 
-  always @(posedge clk) if (u_dut.u_gcl.realign_done) realign_cyc <= cyc;
+  always @(posedge clk) begin
+    if (u_dut.u_gcl.realign_done) realign_cyc <= cyc;
+    if (u_dut.u_gcl.u_switch.switch_known_q && !instant_known_was) instant_cyc <= cyc;
+    instant_known_was <= u_dut.u_gcl.u_switch.switch_known_q;
+  end
 
   // Accumulator of the last 1,024 clocks, as seen at each edge
   logic [95:0] acc_ring[1024];
@@ -379,6 +386,7 @@ module tb_egate;
   int        discards_seen;
   int        bufm_ready_pct = 90;
   int        bufm_lat_min = 2;
+  int        bufm_lat_max = 8;
   int        requests_seen;
   bit        req_valid_was = 1'b0;
   longint    req_raise_cyc = -1;
@@ -446,7 +454,7 @@ module tb_egate;
       unique case (bufm_state)
         0: begin
           if (bufm_reqs.size() > 0) begin
-            bufm_lat   = $urandom_range(bufm_lat_min, 8);
+            bufm_lat   = $urandom_range(bufm_lat_min, bufm_lat_max);
             bufm_state = 1;
           end
         end
@@ -664,11 +672,30 @@ module tb_egate;
   int                  mac_credit;
   int                  mac_gap;
 
+  // Or at exactly 10 Gb/s: 125/36 bytes a clock, with the credit kept in
+  // 1/36 byte so that no fraction is lost. The last beat also pays for FCS,
+  // preamble and gap (24 bytes). tready is high in the very clock the wire
+  // is free, and a ready clock without a beat leaves the wire idle.
+  bit                  eth_line = 0;
+  int                  line_credit;
+  longint              line_idle_cyc[$];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eth_tready <= 1'b0;
       mac_credit = 0;
       mac_gap    = 0;
+      line_credit = 0;
+    end else if (eth_line) begin
+      if (eth_tvalid && eth_tready) begin
+        line_credit += 125 - 36 * ($countones(eth_tkeep) + (eth_tlast ? 24 : 0));
+      end else if (line_credit >= 0) begin
+        line_idle_cyc.push_back(cyc);
+        line_credit = 0;
+      end else begin
+        line_credit += 125;
+      end
+      eth_tready <= (line_credit >= 0);
     end else if (eth_paced) begin
       if (eth_tvalid && eth_tready) begin
         mac_credit -= 1000;
@@ -954,7 +981,7 @@ module tb_egate;
   endtask
 
   function automatic longint expected_switch(longint base, longint cycle_ns, longint t_req);
-    longint t_ref = t_req + 4096;
+    longint t_ref = t_req + 8192;
     longint n;
     if (base >= t_ref) return base;
     n = (t_ref - base + cycle_ns - 1) / cycle_ns;
@@ -1005,6 +1032,7 @@ module tb_egate;
   longint          timed_k = -1;
   longint          timed_arm_cyc;
   longint          timed_event_cyc;
+  longint          timed_event_ns;
 
   always @(posedge clk) begin
     if (timed_k >= 0) begin
@@ -1038,6 +1066,7 @@ module tb_egate;
         qbv_ctl.entry_write    <= 1'b0;
         qbv_ctl.change_request <= 1'b0;
         timed_event_cyc = cyc;
+        timed_event_ns  = longint'(local_time.ns);
       end
       timed_k++;
       if (timed_k > TimedPushK + 200 && timed_k > timed_event_k) timed_k = -1;
@@ -1408,7 +1437,7 @@ module tb_egate;
     list_gates[1] = 8'h00;
     list_iv[1] = 17000;
     load_list(2);
-    base = longint'(local_time.ns) + 5000;
+    base = longint'(local_time.ns) + 9000;
     change_request(base, 20000, 2, t_req);
     sw = expected_switch(base, 20000, t_req);
     await_switch(sw, 20000);
@@ -1426,7 +1455,7 @@ module tb_egate;
     list_gates[2] = 8'h08;
     list_iv[2] = 1500;
     load_list(3);
-    base = longint'(local_time.ns) + 8000;
+    base = longint'(local_time.ns) + 9000;
     change_request(base, 6500, 3, t_req);
     sw = expected_switch(base, 6500, t_req);
     await_switch(sw, 20000);
@@ -1748,7 +1777,7 @@ module tb_egate;
     wait_drained(200000);
 
     // An entry written 1 us before the switch instant moves the switch to
-    // the first cycle start at least 4,096 ns after the write
+    // the first cycle start at least 8,192 ns after the write
     list_gates[0] = 8'hAA;
     list_iv[0] = 2000;
     list_gates[1] = 8'h55;
@@ -1773,6 +1802,42 @@ module tb_egate;
       end
     end
     gate_model.load(longint'(u_dut.u_gcl.u_engine.cycle_start_q), 4000, 2, list_gates, list_iv);
+    traffic(40, 1000, 10, 40);
+    wait_drained(200000);
+
+    // Two -20 us steps written 40 clocks apart while a change is pending.
+    // The second is applied only once the realignment and the new switch
+    // instant after the first are done, and the switch keeps its base.
+    list_gates[0] = 8'h33;
+    list_iv[0] = 1500;
+    list_gates[1] = 8'hCC;
+    list_iv[1] = 2500;
+    load_list(2);
+    base = longint'(local_time.ns) + 60000;
+    change_request(base, 4000, 2, t_req);
+    wait_cycles(200);
+    begin
+      longint first_cyc;
+      longint asked = cyc;
+      longint size = -20000;
+      step_size  = 80'(size) << 16;
+      step_aimed = 1'b0;
+      step_requests++;
+      while (steps_done != step_requests) @(posedge clk);
+      first_cyc = step_cyc;
+      wait_cycles(40 - (cyc - asked));
+      do_step(-20000);
+      $display("second -20 us step held %0d clocks, realigned %0d and instant %0d after the first",
+               step_held, realign_cyc - first_cyc, instant_cyc - first_cyc);
+      if (realign_cyc <= first_cyc || instant_cyc <= first_cyc || realign_cyc >= step_cyc ||
+          instant_cyc >= step_cyc) begin
+        $display("ERROR: second step expected after the realignment and the instant seen at %0d",
+                 step_cyc - first_cyc);
+        errors++;
+      end
+    end
+    await_switch(base, 60000);
+    gate_model.load(base, 4000, 2, list_gates, list_iv);
     traffic(40, 1000, 10, 40);
     wait_drained(200000);
   endtask
@@ -1927,20 +1992,36 @@ module tb_egate;
 
   // Minimum frames back to back with the slowest buffer: 10 Gb/s needs one
   // 60-byte frame (84 bytes on the wire) every 24.2 clocks
+  // First start and last end of a run of frames, which strict priority
+  // sends in another order than they were queued
+  function automatic void run_span(frame_c run[$], output longint first_start,
+                                   output longint last_start, output longint last_end);
+    first_start = run[0].start_cyc;
+    last_start  = run[0].start_cyc;
+    last_end    = run[0].end_cyc;
+    foreach (run[i]) begin
+      if (run[i].start_cyc < first_start) first_start = run[i].start_cyc;
+      if (run[i].start_cyc > last_start) last_start = run[i].start_cyc;
+      if (run[i].end_cyc > last_end) last_end = run[i].end_cyc;
+    end
+  endfunction
+
   task automatic test_rate();
-    frame_c first;
-    frame_c last;
+    frame_c run[$];
+    longint first_start;
+    longint last_start;
+    longint last_end;
     real    per_frame;
     eth_duty       = 100;
     bufm_lat_min   = 8;
     bufm_ready_pct = 100;
     for (int i = 0; i < 300; i++) begin
-      last = make_frame(60, $urandom_range(0, 7), 0, 0);
-      if (i == 0) first = last;
-      send_seq(last);
+      run.push_back(make_frame(60, $urandom_range(0, 7), 0, 0));
+      send_seq(run[i]);
     end
     wait_drained(100000);
-    per_frame = real'(last.end_cyc - first.start_cyc + 1) / 300.0;
+    run_span(run, first_start, last_start, last_end);
+    per_frame = real'(last_end - first_start + 1) / 300.0;
     $display("minimum frames: %0.2f clocks per frame with 8 clocks of buffer latency", per_frame);
     if (per_frame > 24.2) begin
       $display("ERROR: clocks per 60-byte frame expected <= 24.2 seen %0.2f", per_frame);
@@ -1951,6 +2032,48 @@ module tb_egate;
   // Staging and commit: long queues of mixed lengths on a paced MAC. Each
   // frame after the first of a round is requested near the end of the one
   // before, and frames longer than the 8-beat start threshold wait for it.
+  // Back-to-back 60-byte frames (84 bytes on the wire, 24.19 clocks) into a
+  // MAC at exactly 10 Gb/s, from seq, from hold and from both, with 8 and
+  // then 11 clocks of buffer latency. Each frame must start in the first
+  // clock the MAC takes a beat after the one before.
+  task automatic test_line_rate();
+    string sources[3] = '{"seq", "hold", "seq and hold"};
+    eth_line       = 1;
+    bufm_ready_pct = 100;
+    wait_cycles(50);
+    for (int round = 0; round < 6; round++) begin
+      int     phase = round % 3;
+      frame_c run[$];
+      longint first_start;
+      longint last_start;
+      longint last_end;
+      real    per_frame;
+      int     idle = 0;
+      bufm_lat_min = (round < 3) ? 8 : 11;
+      bufm_lat_max = bufm_lat_min;
+      for (int i = 0; i < 300; i++) begin
+        run.push_back(make_frame(60, $urandom_range(0, 7), 0, 0));
+        if (phase == 0 || (phase == 2 && i % 2 == 0)) send_seq(run[i]);
+        else send_hold(run[i], longint'(sched_time.ns) - 1000, 0);
+      end
+      wait_drained(100000);
+      run_span(run, first_start, last_start, last_end);
+      foreach (line_idle_cyc[i]) begin
+        if (line_idle_cyc[i] > first_start && line_idle_cyc[i] < last_start) idle++;
+      end
+      line_idle_cyc.delete();
+      per_frame = real'(last_start - first_start) / 299.0;
+      $display("line rate, %s, buffer latency %0d: %0.3f clocks per frame (%0.5f a clock), %0d idle",
+               sources[phase], bufm_lat_min, per_frame, 1.0 / per_frame, idle);
+      if (idle != 0 || per_frame > 24.2) begin
+        $display("ERROR: %s: frames expected back to back at 24.19 clocks seen %0.3f, %0d idle",
+                 sources[phase], per_frame, idle);
+        errors++;
+      end
+      wait_cycles(200);
+    end
+  endtask
+
   task automatic test_staging();
     int rounds = 6;
     eth_paced = 1;
@@ -2204,7 +2327,7 @@ module tb_egate;
     end
   endtask
 
-  // Load a list into the admin bank and switch to it about 4.4 us later
+  // Load a list into the admin bank and switch to it about 8.5 us later
   task automatic switch_to(int n, bit [7:0] g[64], longint iv[64]);
     longint t_req;
     longint base;
@@ -2212,7 +2335,7 @@ module tb_egate;
     list_gates = g;
     list_iv    = iv;
     load_list(n);
-    base = longint'(local_time.ns) + 4400;
+    base = longint'(local_time.ns) + 8500;
     change_request(base, 20000, n, t_req);
     sw = expected_switch(base, 20000, t_req);
     await_switch(sw, 10000);
@@ -2222,12 +2345,14 @@ module tb_egate;
   // A 9,212-byte class 0 frame (7,389 ns on the wire) meets a change
   // request or an entry write to the pending list, from 6 clocks before
   // its bufm request to 6 clocks after. The running list keeps class 0
-  // open, and the switch is 4,296 ns after the event. The new list closes
+  // open. The base lies 4,296 ns after the event, inside the switch margin,
+  // so the switch must come one 20 us cycle later. The new list closes
   // class 0 for its first 2 us (or 12 us after a rewrite), or keeps it
   // open for 10 us. A frame requested in the clock of the event or earlier
-  // leaves as committed. Every later one must fit the running list up to W
-  // and the new list after it, and none is chosen in the event's clock or
-  // the four after it.
+  // leaves as committed, and the margin must still get it off the wire
+  // before W. Every frame must fit the running list up to W and the new
+  // list after it, and none is chosen in the event's clock or the four
+  // after it.
   task automatic test_switch_request();
     bit          [7:0] a_gates      [64];
     longint            a_iv         [64];
@@ -2296,7 +2421,7 @@ module tb_egate;
 
           // Without an event only a rewrite run has a switch
           if (d != 99 || kind == 1) begin
-            repeat (10000) if (switch_pulses == switches) @(posedge clk);
+            repeat (20000) if (switch_pulses == switches) @(posedge clk);
             gate_model.load(timed_base, 20000, 3, b_gates[d == 99 ? 0 : 1],
                             b_iv[d == 99 ? 0 : 1]);
           end
@@ -2309,11 +2434,16 @@ module tb_egate;
             continue;
           end
 
-          // Switch instant of the event's request
-          w = timed_base;
+          // Switch instant of the event's request. The frames are checked
+          // against the cycle start the switch was seen at, so that a wrong
+          // instant also shows as frames in a closed gate.
+          w = expected_switch(timed_base, 20000, timed_event_ns);
           if (switch_seen_ns < w || switch_seen_ns > w + 14) begin
             $display("ERROR: switch instant expected %0d seen %0d", w, switch_seen_ns);
             errors++;
+          end
+          if (switch_seen_ns >= timed_base) begin
+            w = timed_base + (switch_seen_ns - timed_base) / 20000 * 20000;
           end
           new_list = new();
           new_list.load(w, 20000, 3, b_gates[1], b_iv[1]);
@@ -2329,6 +2459,7 @@ module tb_egate;
             // Judged before the event, so it fits what was known then
             committed++;
             if (kind == 1) check_across(f, old_list, pending_list, w, "committed");
+            check_across(f, old_list, new_list, w, "committed");
             begin
               longint close;
               close = close_across(old_list, new_list, w, longint'(f.start_local.ns), 0);
@@ -2358,6 +2489,11 @@ module tb_egate;
     end
     $display("%0d frames left as committed (%0d ran into a gate the new list closes), %0d judged",
              committed, overran, judged);
+    if (overran != 0) begin
+      $display("ERROR: committed frames expected off the wire before a closed gate seen %0d late",
+               overran);
+      errors++;
+    end
     if (committed != 28 || judged != 24) begin
       $display("ERROR: committed and judged frames expected 28 and 24 seen %0d and %0d",
                committed, judged);
@@ -2404,7 +2540,7 @@ module tb_egate;
       list_gates = b_gates;
       list_iv    = b_iv;
       load_list(2);
-      base = longint'(local_time.ns) + 8000;
+      base = longint'(local_time.ns) + 9000;
       change_request(base, 20000, 2, t_req);
       w = expected_switch(base, 20000, t_req);
       wait_cycles(400);
@@ -2459,7 +2595,7 @@ module tb_egate;
     list_gates[1] = 8'hEF;
     list_iv[1]    = 10000;
     load_list(2);
-    base = longint'(local_time.ns) + 5000;
+    base = longint'(local_time.ns) + 9000;
     change_request(base, 20000, 2, t_req);
     sw = expected_switch(base, 20000, t_req);
     await_switch(sw, 20000);
@@ -2547,6 +2683,7 @@ module tb_egate;
       "switch_request": test_switch_request();
       "switch_open":  test_switch_open();
       "guard_edge":   test_guard_edge();
+      "line_rate":    test_line_rate();
       default: begin
         $display("ERROR: test name expected a known test seen %s", test_name);
         errors++;
