@@ -36,7 +36,10 @@ module abt_egate_tx
 );
 
   localparam int unsigned StageDepth = 24;
-  localparam int unsigned StartBeats = 8;
+  // bufm gives every beat after a frame's first in the next clock, so four
+  // staged beats are ample. Waiting for more would make the fetch of a
+  // 60-byte frame too long for back-to-back frames at 10 Gb/s.
+  localparam int unsigned StartBeats = 4;
   localparam int unsigned NearEndBeats = 12;
   localparam int unsigned CountW = $clog2(StageDepth + 1);
   localparam int unsigned BeatsW = LenW - 3 + 1;

@@ -446,7 +446,7 @@ Release
 
 A time-gated frame is committed up to 160 ns before S, so its first cell
 is in the staging FIFO (24 beats) well before S. The first beat of a frame
-is offered when the frame's record is ready, at least 8 of its beats (or
+is offered when the frame's record is ready, at least 4 of its beats (or
 all of them) are staged and, for a time-gated frame, schedule time has
 reached S. The last test is a registered 32-bit compare of the low word of
 schedule time with S, with the fraction breaking a tie. No other condition
@@ -462,20 +462,40 @@ waits for it, so the first beat follows in the next clock::
 The release delay is 1 clock on an idle port with an open gate. The
 testbench measured 1 clock for all 400 held frames of its release test.
 Behind another frame the first beat follows the last beat of that frame by
-2 clocks, provided its last 12 beats take longer than the fetch (21 clocks
-with 8 clocks of bufm latency). At 10 Gb/s they take about 27.
+2 clocks, provided its last 12 beats take longer than the fetch (about 17
+clocks with 8 clocks of bufm latency). At 10 Gb/s they take about 27.
 
-A frame never has a gap. Its first beat leaves only with 8 beats staged,
-and bufm then delivers faster than the port takes them.
+A frame never has a gap. Its first beat leaves only with 4 beats staged,
+and bufm gives every later beat of the frame in the clock after the one
+before, which is faster than the port takes them.
 
 The staging FIFO keeps only the 64 data bits of each beat. tlast and tkeep
 follow from the frame length in the read descriptor, which is how bufm
 forms them, and the checker asserts that every beat from bufm matches.
 
 Because only one frame is committed ahead, short frames are limited by the
-fetch. With 8 clocks of bufm latency and the MAC always ready the testbench
-measured 20.96 clocks per 60-byte frame, where 10 Gb/s needs one every
-24.2 clocks (84 bytes on the wire).
+fetch. The next frame is requested in the clock after the first beat of a
+60-byte frame, and it must be staged by the time the MAC is free again.
+At 10 Gb/s a 60-byte frame takes 84 bytes on the wire, one every 24.19
+clocks. With the MAC always ready and 8 clocks of bufm latency the
+testbench measured 16.97 clocks per 60-byte frame. The results against a
+MAC paced at exactly 10 Gb/s (``line_rate``, 300 back-to-back 60-byte
+frames each) are below, where L is the delay of the testbench's bufm model
+from request to read descriptor. A frame counts as late when the MAC is
+ready in a clock between two frames and no beat is offered.
+
+====================  ===  ==================  ===========
+source                L    clocks per frame    late frames
+====================  ===  ==================  ===========
+seq, hold, both       8    24.194              0
+seq, hold, both       11   24.194              0
+seq                   15   24.194              0
+hold                  16   25.000              149
+====================  ===  ==================  ===========
+
+Egate therefore keeps up for L up to 15, about 17 clocks from request to
+first beat, where bufm needs at most 11. Before the start rule went from
+8 staged beats to 4 it kept up only for L up to 11.
 
 Correction
 ^^^^^^^^^^
@@ -651,7 +671,7 @@ reset            reset in mid-frame, an offer in the first clock after reset
 pending          entry writes while a change is pending, one of them 1 us before the switch instant, a step past a pending base time
 rate             300 frames of 60 bytes back to back with 8 clocks of bufm latency
 banks            64-entry lists in both banks, read-back of all 128 entries, the drop limit of a class with eight windows, traffic while the other bank's table is built
-staging          long queues of mixed lengths on a paced MAC, the 8-beat start rule and the one-ahead request rule
+staging          long queues of mixed lengths on a paced MAC, the 4-beat start rule and the one-ahead request rule
 lookup           64-entry list: steps of +-100 us into the first, a middle and the last entry, a step whose lookup position equals the end of entry 31, switches into entries 0, 31 and 63 behind entries of interval 0, lookup to settled within 9 clocks
 short            64 entries of 15 ns with 60-byte frames of the two classes they open, requests outside the limits
 switch_guard     a 9,212-byte class 0 frame ready 3 us before a switch to a list that closes class 0 at W, at W + 3 us and at W + 10 us, and a 5,000-byte frame kept for the new list instead of dropped

@@ -899,10 +899,10 @@ module tb_egate;
       commit_staged.delete();
       commit_sent.delete();
     end else begin
-      // First beat offered only with 8 of its beats, or all of them, staged
+      // First beat offered only with 4 of its beats, or all of them, staged
       if (eth_tvalid && !eth_tuser[0] && commit_sent.size() > 0 && commit_sent[0] == 0) begin
         int need;
-        need = (commit_beats[0] < 8) ? commit_beats[0] : 8;
+        need = (commit_beats[0] < 4) ? commit_beats[0] : 4;
         offers_checked++;
         if (commit_staged[0] < need) begin
           $display("ERROR: beats staged at the first-beat offer expected >= %0d seen %0d", need,
