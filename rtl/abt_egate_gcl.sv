@@ -274,7 +274,6 @@ module abt_egate_gcl
     assign opening_gates[c] = (admin_first[c] != '0);
   end
 
-
   // Close of each class across the switch: a gate still open at the instant
   // closes where the new list first closes it. The running entry closes a
   // class at its start plus the class's run, and we carry every close as a
@@ -288,7 +287,6 @@ module abt_egate_gcl
   logic                     apply_a_q;
   logic                     opening_a_q;
   logic [Classes-1:0][31:0] close_out_q;
-
   logic [Classes-1:0]       never_out_q;
   logic [Classes-1:0]       open_at_bound;
 
