@@ -39,7 +39,7 @@ abt_egate_pkg.sv           queue entry, frame record and run table row types
 abt_egate_queue.sv         class queues (next RAM, entry RAM, heads and tails)
 abt_egate_select.sv        eligibility pipeline, strict priority, bufm request, drops
 abt_egate_gcl.sv           gate list top: list RAM, run table, merge of both lists for selection
-abt_egate_switch.sv        change requests, remainder use, switch instant and its bound
+abt_egate_switch.sv        change requests, remainder engine, switch instant and its bound
 abt_egate_engine.sv        cycle engine and its lookup
 abt_egate_list.sv          both gate list banks in one RAM, read-back port
 abt_egate_lookup.sv        two-level search of the running entry by position
