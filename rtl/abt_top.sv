@@ -109,19 +109,27 @@ module abt_top
   abt_time_t                            tbase_sched_time;
   abt_offset_t                          tbase_sched_offset;
   abt_step_t                            tbase_step;
+  logic                                 tbase_step_busy;
   logic                                 tbase_csr_busy;
+  logic                                 tbase_csr_step_pending;
+  logic                                 hold_tbase_ready;
+  logic                                 egate_tbase_ready;
 
   assign time_o = tbase_local_time;
 
   abt_tbase u_tbase (
       .clk               (clk),
       .rst_n             (rst_sync_n),
-      .csr_tbase_ctl     (csr_tbase_ctl),
-      .tbase_local_time  (tbase_local_time),
-      .tbase_sched_time  (tbase_sched_time),
-      .tbase_sched_offset(tbase_sched_offset),
-      .tbase_step        (tbase_step),
-      .tbase_csr_busy    (tbase_csr_busy)
+      .csr_tbase_ctl         (csr_tbase_ctl),
+      .hold_tbase_ready      (hold_tbase_ready),
+      .egate_tbase_ready     (egate_tbase_ready),
+      .tbase_local_time      (tbase_local_time),
+      .tbase_sched_time      (tbase_sched_time),
+      .tbase_sched_offset    (tbase_sched_offset),
+      .tbase_step            (tbase_step),
+      .tbase_step_busy       (tbase_step_busy),
+      .tbase_csr_busy        (tbase_csr_busy),
+      .tbase_csr_step_pending(tbase_csr_step_pending)
   );
 
   // Ethernet-to-radio path
@@ -385,6 +393,8 @@ module abt_top
       .tbase_sched_time     (tbase_sched_time),
       .tbase_sched_offset   (tbase_sched_offset),
       .tbase_step           (tbase_step),
+      .tbase_step_busy      (tbase_step_busy),
+      .hold_tbase_ready     (hold_tbase_ready),
       .seq_hold_valid       (seq_hold_valid),
       .seq_hold_ready       (seq_hold_ready),
       .seq_hold_desc        (seq_hold_desc),
@@ -420,6 +430,8 @@ module abt_top
       .tbase_local_time      (tbase_local_time),
       .tbase_sched_time      (tbase_sched_time),
       .tbase_step            (tbase_step),
+      .tbase_step_busy       (tbase_step_busy),
+      .egate_tbase_ready     (egate_tbase_ready),
       .seq_egate_valid       (seq_egate_valid),
       .seq_egate_ready       (seq_egate_ready),
       .seq_egate_desc        (seq_egate_desc),
@@ -472,6 +484,7 @@ module abt_top
       .tbase_sched_offset       (tbase_sched_offset),
       .tbase_step               (tbase_step),
       .tbase_csr_busy           (tbase_csr_busy),
+      .tbase_csr_step_pending   (tbase_csr_step_pending),
       .csr_e2r_parse_cfg        (csr_e2r_parse_cfg),
       .csr_r2e_parse_cfg        (csr_r2e_parse_cfg),
       .csr_e2r_quota_cfg        (csr_e2r_quota_cfg),

@@ -72,19 +72,24 @@ module tb_seq;
 
   always #1 clk = ~clk;
 
-  // Schedule time comes from the testbench or, in one test, from abt_tbase
+  // Schedule time comes from the testbench or, in one test, from abt_tbase.
+  // No hold or egate here, so a load is taken at once.
   assign sched_time = use_tbase ? tbase_time : tb_time;
 
   /* verilator lint_off PINCONNECTEMPTY */
   abt_tbase u_tbase (
       .clk               (clk),
       .rst_n             (rst_n),
-      .csr_tbase_ctl     (tbase_ctl),
-      .tbase_local_time  (tbase_local),
-      .tbase_sched_time  (tbase_time),
-      .tbase_sched_offset(),
-      .tbase_step        (),
-      .tbase_csr_busy    ()
+      .csr_tbase_ctl         (tbase_ctl),
+      .hold_tbase_ready      (1'b1),
+      .egate_tbase_ready     (1'b1),
+      .tbase_local_time      (tbase_local),
+      .tbase_sched_time      (tbase_time),
+      .tbase_sched_offset    (),
+      .tbase_step            (),
+      .tbase_step_busy       (),
+      .tbase_csr_busy        (),
+      .tbase_csr_step_pending()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
