@@ -1,6 +1,7 @@
 // Buffer manager of one direction. Frames from parse are written into
-// 64-byte cells taken from a linked free list, admitted per class at
-// commit, handed on as descriptors, and read back as beats on request.
+// 64-byte cells taken from a linked free list and admitted per class at
+// commit. Admitted frames wait in a queue linked by head cell until the
+// next unit takes their descriptors, and are read back as beats on request.
 // Every chain returns to the free list in one splice, whether it was
 // aborted, dropped, discarded or sent.
 module abt_bufm #(
@@ -86,7 +87,9 @@ module abt_bufm #(
   logic                              end_ready;
   abt_bufm_end_t                     end_event;
 
-  // Admission
+  // Admission and commit queue
+  logic                              commit_push_valid;
+  logic               [    PtrW-1:0] commit_push_head;
   logic                              commit_fetch_valid;
   logic                              commit_fetch_ready;
   logic               [    PtrW-1:0] commit_fetch_addr;
@@ -181,17 +184,28 @@ module abt_bufm #(
       .credit_ready     (credit_ready),
       .credit_cells     (credit_cells),
       .credit_class     (credit_class),
-      .bufm_commit_valid(bufm_commit_valid),
-      .bufm_commit_ready(bufm_commit_ready),
-      .bufm_commit_desc (bufm_commit_desc),
-      .table_fetch_valid(commit_fetch_valid),
-      .table_fetch_ready(commit_fetch_ready),
-      .table_fetch_addr (commit_fetch_addr),
-      .table_fetch_data (table_read_data),
+      .commit_push_valid(commit_push_valid),
+      .commit_push_head (commit_push_head),
       .free_valid       (write_free_valid),
       .free_ready       (write_free_ready),
       .free_req         (write_free_req),
       .drop_valid       (bufm_csr_drop_valid)
+  );
+
+  abt_bufm_commit #(
+      .NumCells(NumCells)
+  ) u_commit (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .push_valid       (commit_push_valid),
+      .push_head        (commit_push_head),
+      .table_fetch_valid(commit_fetch_valid),
+      .table_fetch_ready(commit_fetch_ready),
+      .table_fetch_addr (commit_fetch_addr),
+      .table_fetch_data (table_read_data),
+      .bufm_commit_valid(bufm_commit_valid),
+      .bufm_commit_ready(bufm_commit_ready),
+      .bufm_commit_desc (bufm_commit_desc)
   );
 
   abt_bufm_free_arb u_free_arb (

@@ -4,21 +4,15 @@
 // a decision always sees every earlier charge and credit. A committed frame
 // is charged to its class reservation first and then to the shared pool up
 // to the class's limit, or it is dropped as no-buffer and its chain freed.
-// A committed frame that finds the commit FIFO full is dropped the same way
-// instead of waiting, so the end FIFO keeps draining however long the next
-// unit stalls. The commit FIFO holds head cells only, and the descriptor of
-// the frame at its head is read back from the frame table.
 module abt_bufm_admit #(
     parameter int unsigned NumCells = 2048,
     parameter int unsigned InFlightReserve = 147,
     parameter int unsigned EndFifoDepth = 4,
     parameter int unsigned CreditFifoDepth = 2,
-    parameter int unsigned CommitFifoDepth = 4,
     localparam int unsigned PtrW = $clog2(NumCells),
     localparam int unsigned CellW = abt_pkg::CellW,
     localparam int unsigned ClassW = abt_pkg::ClassW,
-    localparam int unsigned Classes = abt_pkg::Classes,
-    localparam int unsigned TableW = $bits(abt_pkg::abt_desc_t) - CellW
+    localparam int unsigned Classes = abt_pkg::Classes
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -35,17 +29,9 @@ module abt_bufm_admit #(
     input  logic [   CellW:0] credit_cells,
     input  logic [ClassW-1:0] credit_class,
 
-    // Admitted frames
-    output logic               bufm_commit_valid,
-    input  logic               bufm_commit_ready,
-    output abt_pkg::abt_desc_t bufm_commit_desc,
-
-    // Frame table lookup of the next admitted frame, data one cycle after
-    // the grant
-    output logic              table_fetch_valid,
-    input  logic              table_fetch_ready,
-    output logic [  PtrW-1:0] table_fetch_addr,
-    input  logic [TableW-1:0] table_fetch_data,
+    // Admitted frames to the commit queue, never refused
+    output logic            commit_push_valid,
+    output logic [PtrW-1:0] commit_push_head,
 
     // Chains of dropped and aborted frames
     output logic               free_valid,
@@ -92,13 +78,6 @@ module abt_bufm_admit #(
   logic                       credit_fifo_pop;
   logic          [CountW-1:0] credit_fifo_cells;
   logic          [ClassW-1:0] credit_fifo_class;
-  logic                       commit_in_ready;
-  logic                       commit_head_valid;
-  logic                       commit_pop;
-  logic          [ CellW-1:0] commit_head;
-  logic                       fetch_pending_q;
-  logic                       fetched_q;
-  logic          [TableW-1:0] commit_entry_q;
 
   logic                       take_event;
   logic                       take_credit;
@@ -204,7 +183,7 @@ module abt_bufm_admit #(
     decide_action = ActCredit;
     if (take_event) begin
       unique case (end_fifo_event.kind)
-        EndCommit:   decide_action = (fits && commit_in_ready) ? ActAdmit : ActDrop;
+        EndCommit:   decide_action = fits ? ActAdmit : ActDrop;
         EndNoBuffer: decide_action = ActDrop;
         default:     decide_action = ActAbort;
       endcase
@@ -274,54 +253,9 @@ module abt_bufm_admit #(
     end
   end
 
-  // Admitted frames wait here for the next unit. A frame admitted with one
-  // free entry finds it in the next cycle, because the slot pushes at most
-  // every other cycle.
-  // Fill level not used
-  // verilator lint_off PINCONNECTEMPTY
-  abt_sync_fifo #(
-      .Width(CellW),
-      .Depth(CommitFifoDepth)
-  ) u_commit_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (apply_q && (apply_action_q == ActAdmit)),
-      .in_ready (commit_in_ready),
-      .in_data  (apply_event_q.head),
-      .out_valid(commit_head_valid),
-      .out_ready(commit_pop),
-      .out_data (commit_head),
-      .count    ()
-  );
-  // verilator lint_on PINCONNECTEMPTY
-
-  // Descriptor of the frame at the head, read from the frame table
-  assign table_fetch_valid = commit_head_valid && !fetched_q && !fetch_pending_q;
-  assign table_fetch_addr  = commit_head[PtrW-1:0];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_pending_q <= 1'b0;
-      fetched_q       <= 1'b0;
-    end else begin
-      fetch_pending_q <= table_fetch_valid && table_fetch_ready;
-      if (fetch_pending_q) begin
-        fetched_q <= 1'b1;
-      end else if (commit_pop) begin
-        fetched_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fetch_pending_q) begin
-      commit_entry_q <= table_fetch_data;
-    end
-  end
-
-  assign bufm_commit_valid = fetched_q;
-  assign bufm_commit_desc = {commit_head, commit_entry_q};
-  assign commit_pop = bufm_commit_valid && bufm_commit_ready;
+  // Admitted frame to the commit queue
+  assign commit_push_valid = apply_q && (apply_action_q == ActAdmit);
+  assign commit_push_head = apply_event_q.head[PtrW-1:0];
 
   // Chain of a dropped or aborted frame
   assign free_load = apply_q && (apply_action_q inside {ActDrop, ActAbort}) &&

@@ -6,6 +6,7 @@ rtl/common/abt_reset_sync.sv
 rtl/common/abt_sync_fifo.sv
 rtl/abt_bufm.sv
 rtl/abt_bufm_admit.sv
+rtl/abt_bufm_commit.sv
 rtl/abt_bufm_data.sv
 rtl/abt_bufm_free_arb.sv
 rtl/abt_bufm_freelist.sv

@@ -62,12 +62,16 @@ module abt_bufm_checker #(
     input logic           end_head_valid,
     input logic           end_head_pop,
     input logic [    1:0] end_head_kind,
-    input logic           commit_full,
-    input logic           commit_push,
-    input logic           commit_push_ready,
-    input logic [CellW:0] reserve_used     [Classes],
-    input logic [CellW:0] shared_used      [Classes],
+    input logic [CellW:0] reserve_used  [Classes],
+    input logic [CellW:0] shared_used   [Classes],
     input logic [CellW:0] pool_used,
+
+    // Commit queue
+    input logic            queue_push,
+    input logic [PtrW-1:0] queue_push_head,
+    input logic [  PtrW:0] queue_count,
+    input logic            queue_next_write,
+    input logic            queue_next_read,
 
     // Read engine
     input logic read_row_push,
@@ -260,9 +264,6 @@ module abt_bufm_checker #(
   a_end_taken :
   assert property (@(posedge clk) disable iff (!rst_n) end_wait_q < EndWaitMax);
 
-  a_commit_fifo :
-  assert property (@(posedge clk) disable iff (!rst_n) commit_push |-> commit_push_ready);
-
   a_read_row_fifo :
   assert property (@(posedge clk) disable iff (!rst_n) read_row_push |-> read_row_push_ready);
 
@@ -292,6 +293,59 @@ module abt_bufm_checker #(
   a_beat_keep :
   assert property (@(posedge clk) disable iff (!rst_n)
     bufm_beat_valid && !bufm_beat.last |-> bufm_beat.keep == '1);
+
+  //--------------------------------------------------------------------------
+  // Commit queue. Every admitted frame enters once and leaves once, in the
+  // order it entered, and the design's count equals the frames inside.
+  //--------------------------------------------------------------------------
+  logic        [NumCells-1:0] queued;
+  int unsigned                queue_serial[NumCells];
+  int unsigned                queue_in;
+  int unsigned                queue_out;
+  logic        [    PtrW-1:0] commit_head;
+  logic                       commit_take;
+
+  assign commit_head = bufm_commit_desc.head[PtrW-1:0];
+  assign commit_take = bufm_commit_valid && bufm_commit_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued    <= '0;
+      queue_in  <= 0;
+      queue_out <= 0;
+    end else begin
+      if (commit_take) begin
+        queued[commit_head] <= 1'b0;
+        queue_out <= queue_out + 1;
+      end
+      if (queue_push) begin
+        queued[queue_push_head] <= 1'b1;
+        queue_serial[queue_push_head] <= queue_in;
+        queue_in <= queue_in + 1;
+      end
+    end
+  end
+
+  a_queue_push_once :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> !queued[queue_push_head]);
+
+  a_queue_push_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_push |-> (owner[queue_push_head] == OwnFrame) && (chain[queue_push_head] == queue_push_head)
+        && !committed[queue_push_head]);
+
+  a_queue_leave_queued :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_take |-> queued[commit_head]);
+
+  a_queue_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_take |-> queue_serial[commit_head] == queue_out);
+
+  a_queue_count :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count) == queue_in - queue_out);
+
+  a_queue_next_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(queue_next_write && queue_next_read));
 
   //--------------------------------------------------------------------------
   // Admission. While the reservations leave room for the in-flight reserve,
@@ -337,12 +391,11 @@ module abt_bufm_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) nobuf_mark);
   c_splice_credit :
   cover property (@(posedge clk) disable iff (!rst_n) splice_grant && splice_credit);
-  c_commit_full_drop :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    end_head_pop && (end_head_kind == 2'd0) && commit_full);
+  c_queue_deep :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_count >= (PtrW + 1)'(NumCells / 4));
 
   logic unused_ok;
-  assign unused_ok = ^{parse_bufm_beat, bufm_rdesc, reader_req_discard};
+  assign unused_ok = ^{parse_bufm_beat, bufm_rdesc, reader_req_discard, end_head_kind};
 
 endmodule
 
@@ -350,60 +403,63 @@ bind abt_bufm abt_bufm_checker #(
     .NumCells(NumCells),
     .InFlightReserve(InFlightReserve)
 ) u_abt_bufm_checker (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .init_done          (init_done),
-    .quota_cfg          (quota_cfg),
-    .parse_bufm_valid   (parse_bufm_valid),
-    .parse_bufm_beat    (parse_bufm_beat),
-    .bufm_commit_valid  (bufm_commit_valid),
-    .bufm_commit_ready  (bufm_commit_ready),
-    .bufm_commit_desc   (bufm_commit_desc),
-    .reader_req_valid   (reader_req_valid),
-    .reader_req_ready   (reader_req_ready),
-    .reader_req_head    (reader_req_head),
-    .reader_req_discard (reader_req_discard),
-    .bufm_rdesc_valid   (bufm_rdesc_valid),
-    .bufm_rdesc_ready   (bufm_rdesc_ready),
-    .bufm_rdesc         (bufm_rdesc),
-    .bufm_beat_valid    (bufm_beat_valid),
-    .bufm_beat_ready    (bufm_beat_ready),
-    .bufm_beat          (bufm_beat),
-    .free_valid         (free_valid),
-    .free_ready         (free_ready),
-    .free_req           (free_req),
+    .clk(clk),
+    .rst_n(rst_n),
+    .init_done(init_done),
+    .quota_cfg(quota_cfg),
+    .parse_bufm_valid(parse_bufm_valid),
+    .parse_bufm_beat(parse_bufm_beat),
+    .bufm_commit_valid(bufm_commit_valid),
+    .bufm_commit_ready(bufm_commit_ready),
+    .bufm_commit_desc(bufm_commit_desc),
+    .reader_req_valid(reader_req_valid),
+    .reader_req_ready(reader_req_ready),
+    .reader_req_head(reader_req_head),
+    .reader_req_discard(reader_req_discard),
+    .bufm_rdesc_valid(bufm_rdesc_valid),
+    .bufm_rdesc_ready(bufm_rdesc_ready),
+    .bufm_rdesc(bufm_rdesc),
+    .bufm_beat_valid(bufm_beat_valid),
+    .bufm_beat_ready(bufm_beat_ready),
+    .bufm_beat(bufm_beat),
+    .free_valid(free_valid),
+    .free_ready(free_ready),
+    .free_req(free_req),
     .bufm_csr_free_cells(bufm_csr_free_cells),
-    .prefetch_grant     (u_freelist.prefetch_grant),
-    .list_head          (u_freelist.head_q),
-    .list_head_valid    (!u_freelist.prefetch_pending_q),
-    .list_tail          (u_freelist.tail_q),
-    .list_count         (u_freelist.count_q),
-    .prefetch_count     (u_freelist.fifo_count),
-    .prefetch_take      (prefetch_take),
-    .prefetch_cell      (prefetch_cell),
-    .write_head         (u_write.head_next),
-    .splice_grant       (splice_ready),
-    .splice_req         (splice_req),
-    .splice_credit      (splice_credit),
-    .nobuf_mark         (u_write.need_cell && !prefetch_valid),
-    .link_write_valid   (link_write_valid),
-    .link_write_ready   (link_write_ready),
-    .link_load          (u_write.take && (u_write.cells != '0)),
-    .row_write          (u_write.row_valid),
-    .row_write_ready    (u_write.row_ready),
-    .row_read_valid     (row_read_valid),
-    .row_read_ready     (row_read_ready),
-    .end_valid          (end_valid),
-    .end_ready          (end_ready),
-    .end_head_valid     (u_admit.end_fifo_valid),
-    .end_head_pop       (u_admit.end_fifo_pop),
-    .end_head_kind      (u_admit.end_fifo_event.kind),
-    .commit_full        (!u_admit.commit_in_ready),
-    .commit_push        (u_admit.apply_q && (u_admit.apply_action_q == 2'd0)),
-    .commit_push_ready  (u_admit.commit_in_ready),
-    .reserve_used       (u_admit.reserve_used_q),
-    .shared_used        (u_admit.shared_used_q),
-    .pool_used          (u_admit.pool_used_q),
-    .read_row_push      (u_read_beat.issued_q),
+    .prefetch_grant(u_freelist.prefetch_grant),
+    .list_head(u_freelist.head_q),
+    .list_head_valid(!u_freelist.prefetch_pending_q),
+    .list_tail(u_freelist.tail_q),
+    .list_count(u_freelist.count_q),
+    .prefetch_count(u_freelist.fifo_count),
+    .prefetch_take(prefetch_take),
+    .prefetch_cell(prefetch_cell),
+    .write_head(u_write.head_next),
+    .splice_grant(splice_ready),
+    .splice_req(splice_req),
+    .splice_credit(splice_credit),
+    .nobuf_mark(u_write.need_cell && !prefetch_valid),
+    .link_write_valid(link_write_valid),
+    .link_write_ready(link_write_ready),
+    .link_load(u_write.take && (u_write.cells != '0)),
+    .row_write(u_write.row_valid),
+    .row_write_ready(u_write.row_ready),
+    .row_read_valid(row_read_valid),
+    .row_read_ready(row_read_ready),
+    .end_valid(end_valid),
+    .end_ready(end_ready),
+    .end_head_valid(u_admit.end_fifo_valid),
+    .end_head_pop(u_admit.end_fifo_pop),
+    .end_head_kind(u_admit.end_fifo_event.kind),
+    .reserve_used(u_admit.reserve_used_q),
+    .shared_used(u_admit.shared_used_q),
+    .pool_used(u_admit.pool_used_q),
+    .queue_push(u_commit.push_valid),
+    .queue_push_head(u_commit.push_head),
+    .queue_count        (u_commit.list_count_q + (PtrW + 1)'(u_commit.fetch_pending_q) +
+                         (PtrW + 1)'(u_commit.out_valid_q)),
+    .queue_next_write(u_commit.next_write),
+    .queue_next_read(u_commit.next_read),
+    .read_row_push(u_read_beat.issued_q),
     .read_row_push_ready(u_read_beat.u_row_fifo.in_ready)
 );

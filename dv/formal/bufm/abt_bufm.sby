@@ -21,8 +21,8 @@ cover: smtbmc bitwuzla
 pdr: abc pdr
 
 [script]
-pdr: read_slang --top abt_bufm_formal -G JoinProperties=1 abt_pkg.sv abt_bufm_pkg.sv abt_sync_fifo.sv abt_ram_sp_formal.sv abt_bufm_data.sv abt_bufm_freelist.sv abt_bufm_write.sv abt_bufm_admit.sv abt_bufm_free_arb.sv abt_bufm_read.sv abt_bufm_read_beat.sv abt_bufm.sv abt_bufm_formal.sv
-~pdr: read_slang --top abt_bufm_formal abt_pkg.sv abt_bufm_pkg.sv abt_sync_fifo.sv abt_ram_sp_formal.sv abt_bufm_data.sv abt_bufm_freelist.sv abt_bufm_write.sv abt_bufm_admit.sv abt_bufm_free_arb.sv abt_bufm_read.sv abt_bufm_read_beat.sv abt_bufm.sv abt_bufm_formal.sv
+pdr: read_slang --top abt_bufm_formal -G JoinProperties=1 abt_pkg.sv abt_bufm_pkg.sv abt_sync_fifo.sv abt_ram_sp_formal.sv abt_bufm_data.sv abt_bufm_freelist.sv abt_bufm_write.sv abt_bufm_admit.sv abt_bufm_commit.sv abt_bufm_free_arb.sv abt_bufm_read.sv abt_bufm_read_beat.sv abt_bufm.sv abt_bufm_formal.sv
+~pdr: read_slang --top abt_bufm_formal abt_pkg.sv abt_bufm_pkg.sv abt_sync_fifo.sv abt_ram_sp_formal.sv abt_bufm_data.sv abt_bufm_freelist.sv abt_bufm_write.sv abt_bufm_admit.sv abt_bufm_commit.sv abt_bufm_free_arb.sv abt_bufm_read.sv abt_bufm_read_beat.sv abt_bufm.sv abt_bufm_formal.sv
 prep -top abt_bufm_formal
 pdr: memory_map
 pdr: opt -fast
@@ -36,6 +36,7 @@ abt_ram_sp_formal.sv
 ../../../rtl/abt_bufm_freelist.sv
 ../../../rtl/abt_bufm_write.sv
 ../../../rtl/abt_bufm_admit.sv
+../../../rtl/abt_bufm_commit.sv
 ../../../rtl/abt_bufm_free_arb.sv
 ../../../rtl/abt_bufm_read.sv
 ../../../rtl/abt_bufm_read_beat.sv

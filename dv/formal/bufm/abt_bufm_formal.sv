@@ -276,12 +276,59 @@ module abt_bufm_formal #(
   end
 
   //--------------------------------------------------------------------------
+  // Auxiliary state of the commit queue: which frames are in it, and each
+  // one's place, 0 being the next to leave
+  //--------------------------------------------------------------------------
+  logic [NumCells-1:0] queued_q;
+  logic [    PosW-1:0] qpos_q          [NumCells];
+  logic [    PosW-1:0] queued_count;
+  logic                queue_push;
+  logic [    PtrW-1:0] queue_push_head;
+  logic                queue_take;
+  logic [    PtrW-1:0] next_word       [NumCells];
+
+  assign queue_push      = u_dut.u_commit.push_valid;
+  assign queue_push_head = u_dut.u_commit.push_head;
+  assign queue_take      = bufm_commit_valid && bufm_commit_ready;
+
+  for (genvar c = 0; c < NumCells; c++) begin : g_next
+    assign next_word[c] = u_dut.u_commit.u_next_ram.g_flops.g_word[c].q;
+  end
+
+  always_comb begin
+    queued_count = '0;
+    for (int c = 0; c < NumCells; c++) begin
+      queued_count += PosW'(queued_q[c]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_q <= '0;
+      for (int c = 0; c < NumCells; c++) begin
+        qpos_q[c] <= '0;
+      end
+    end else begin
+      for (int c = 0; c < NumCells; c++) begin
+        if (queue_take && queued_q[c]) begin
+          qpos_q[c] <= qpos_q[c] - 1'b1;
+        end
+      end
+      if (queue_take) begin
+        queued_q[commit_head] <= 1'b0;
+      end
+      if (queue_push) begin
+        queued_q[queue_push_head] <= 1'b1;
+        qpos_q[queue_push_head]   <= queued_count - PosW'(queue_take);
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------
   // Chain records: every place that holds a frame's head, tail and cells
   //--------------------------------------------------------------------------
   localparam int unsigned EndDepth = 4;
-  localparam int unsigned CommitDepth = 4;
-  localparam int unsigned Records = EndDepth + 1 + 1 + CommitDepth + NumCells + 2 + 1 + 1 + 2 + 1 +
-      2 + 4 + 1 + 1;
+  localparam int unsigned Records = EndDepth + 1 + 1 + NumCells + 2 + 1 + 1 + 2 + 1 + 2 + 4 + 1 + 1;
 
   typedef struct packed {
     logic            valid;
@@ -369,21 +416,15 @@ module abt_bufm_formal #(
     };
     r++;
 
-    // Admitted frames waiting for the next unit, described by the frame table
-    for (int k = 0; k < CommitDepth; k++) begin
-      head = u_dut.u_admit.u_commit_fifo.mem_q[2'(u_dut.u_admit.u_commit_fifo.rd_ptr_q+2'(k))];
-      rec[r] = '{
-          k < int'(u_dut.u_admit.u_commit_fifo.count_q),
-          head,
-          table_desc[head].tail[PtrW-1:0],
-          cells_of(table_desc[head].len)
-      };
-      r++;
-    end
-
-    // Frames held outside
+    // Frames in the commit queue, described by the frame table, and frames
+    // held outside. No frame is in both.
     for (int c = 0; c < NumCells; c++) begin
-      rec[r] = '{held_q[c], PtrW'(c), held_tail_q[c], cells_of(held_len_q[c])};
+      rec[r] = '{
+          held_q[c] || queued_q[c],
+          PtrW'(c),
+          held_q[c] ? held_tail_q[c] : table_desc[c].tail[PtrW-1:0],
+          cells_of(held_q[c] ? held_len_q[c] : table_desc[c].len)
+      };
       r++;
     end
 
@@ -504,6 +545,8 @@ module abt_bufm_formal #(
       cover (splice_grant && u_dut.u_free_arb.out_credit_q);
       cover (splice_grant && prefetch_pending);
       cover (bufm_csr_drop_valid);
+      cover (u_dut.u_commit.next_write);
+      cover (u_dut.u_commit.next_read);
     end
   end
 
@@ -615,12 +658,6 @@ module abt_bufm_formal #(
                    EndDepth
                    ));
       `PROOF_CHECK(fifo_ok(
-                   u_dut.u_admit.u_commit_fifo.wr_ptr_q,
-                   u_dut.u_admit.u_commit_fifo.rd_ptr_q,
-                   u_dut.u_admit.u_commit_fifo.count_q,
-                   CommitDepth
-                   ));
-      `PROOF_CHECK(fifo_ok(
                    u_dut.u_admit.u_credit_fifo.wr_ptr_q,
                    u_dut.u_admit.u_credit_fifo.rd_ptr_q,
                    u_dut.u_admit.u_credit_fifo.count_q,
@@ -729,19 +766,67 @@ module abt_bufm_formal #(
         `PROOF_CHECK(end_check.cells == abt_cells(table_desc[end_check.head[PtrW-1:0]].len));
         `PROOF_CHECK(table_desc[end_check.head[PtrW-1:0]].tail == end_check.tail);
       end
-      if (u_dut.u_admit.fetch_pending_q || u_dut.u_admit.fetched_q) begin
-        `PROOF_CHECK(u_dut.u_admit.commit_head_valid);
-        `PROOF_CHECK(!(u_dut.u_admit.fetch_pending_q && u_dut.u_admit.fetched_q));
-      end
-      if (u_dut.u_admit.fetch_pending_q) begin
+      if (u_dut.u_commit.fetch_pending_q) begin
         desc_check = {CellW'(0), u_dut.u_table_ram.rdata};
-        `PROOF_CHECK(desc_check.tail == table_desc[u_dut.u_admit.table_fetch_addr].tail);
-        `PROOF_CHECK(desc_check.len == table_desc[u_dut.u_admit.table_fetch_addr].len);
+        `PROOF_CHECK(desc_check.tail == table_desc[u_dut.u_commit.out_head_q].tail);
+        `PROOF_CHECK(desc_check.len == table_desc[u_dut.u_commit.out_head_q].len);
       end
-      if (u_dut.u_admit.fetched_q) begin
+      if (u_dut.u_commit.out_valid_q) begin
         desc_check = bufm_commit_desc;
-        `PROOF_CHECK(desc_check.tail == table_desc[u_dut.u_admit.table_fetch_addr].tail);
-        `PROOF_CHECK(desc_check.len == table_desc[u_dut.u_admit.table_fetch_addr].len);
+        `PROOF_CHECK(desc_check.head[PtrW-1:0] == u_dut.u_commit.out_head_q);
+        `PROOF_CHECK(desc_check.tail == table_desc[u_dut.u_commit.out_head_q].tail);
+        `PROOF_CHECK(desc_check.len == table_desc[u_dut.u_commit.out_head_q].len);
+      end
+
+      //-- Commit queue: each frame enters once and leaves in order, the
+      //-- design's count equals the frames inside, and the list is linked
+      //-- from head to tail in that order
+      if (queue_push) begin
+        `PROOF_CHECK(!queued_q[queue_push_head]);
+      end
+      if (queue_take) begin
+        `PROOF_CHECK(queued_q[commit_head]);
+        `PROOF_CHECK(qpos_q[commit_head] == '0);
+      end
+      `PROOF_CHECK(!(u_dut.u_commit.next_write && u_dut.u_commit.next_read));
+      `PROOF_CHECK(!(u_dut.u_commit.fetch_pending_q && u_dut.u_commit.out_valid_q));
+      `PROOF_CHECK(
+          PosW'(u_dut.u_commit.list_count_q) + PosW'(u_dut.u_commit.fetch_pending_q) +
+                   PosW'(u_dut.u_commit.out_valid_q) == queued_count);
+      if (u_dut.u_commit.fetch_pending_q || u_dut.u_commit.out_valid_q) begin
+        `PROOF_CHECK(queued_q[u_dut.u_commit.out_head_q]);
+        `PROOF_CHECK(qpos_q[u_dut.u_commit.out_head_q] == '0);
+      end
+      if (u_dut.u_commit.list_count_q != '0) begin
+        `PROOF_CHECK(queued_q[u_dut.u_commit.list_tail_q]);
+        `PROOF_CHECK(qpos_q[u_dut.u_commit.list_tail_q] == queued_count - 1'b1);
+        if (u_dut.u_commit.head_pending_q) begin
+          `PROOF_CHECK(queued_q[u_dut.u_commit.next_rdata]);
+          `PROOF_CHECK(
+              qpos_q[u_dut.u_commit.next_rdata] == queued_count -
+                       PosW'(u_dut.u_commit.list_count_q));
+        end else begin
+          `PROOF_CHECK(queued_q[u_dut.u_commit.list_head_q]);
+          `PROOF_CHECK(
+              qpos_q[u_dut.u_commit.list_head_q] == queued_count -
+                       PosW'(u_dut.u_commit.list_count_q));
+        end
+      end
+      for (int c = 0; c < NumCells; c++) begin
+        `PROOF_CHECK(!(queued_q[c] && held_q[c]));
+        if (queued_q[c]) begin
+          `PROOF_CHECK(qpos_q[c] < queued_count);
+          if (qpos_q[c] + 1'b1 < queued_count &&
+              qpos_q[c] >= queued_count - PosW'(u_dut.u_commit.list_count_q)) begin
+            `PROOF_CHECK(queued_q[next_word[c]]);
+            `PROOF_CHECK(qpos_q[next_word[c]] == qpos_q[c] + 1'b1);
+          end
+        end
+        for (int d = c + 1; d < NumCells; d++) begin
+          if (queued_q[c] && queued_q[d]) begin
+            `PROOF_CHECK(qpos_q[c] != qpos_q[d]);
+          end
+        end
       end
       if (u_dut.u_read.lookup_q) begin
         desc_check = {CellW'(0), u_dut.u_table_ram.rdata};

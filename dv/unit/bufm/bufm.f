@@ -9,6 +9,7 @@ rtl/abt_bufm_data.sv
 rtl/abt_bufm_freelist.sv
 rtl/abt_bufm_write.sv
 rtl/abt_bufm_admit.sv
+rtl/abt_bufm_commit.sv
 rtl/abt_bufm_free_arb.sv
 rtl/abt_bufm_read.sv
 rtl/abt_bufm_read_beat.sv

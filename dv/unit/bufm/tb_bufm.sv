@@ -6,7 +6,12 @@ module tb_bufm;
   localparam int unsigned NumCells = 2048;
   localparam int unsigned Reserve = 147;
   localparam int unsigned CreditWindow = 64;
+  // Latest decision after a frame's end, twice the wait the checker allows
+  localparam longint DecideWindow = 32;
   localparam longint Unknown = 64'h7FFF_FFFF_FFFF_FFFF;
+  // Minimum Ethernet frame interval, the slowest pace allowed at the commit
+  // port when frames wait and the next unit is ready
+  localparam longint CommitInterval = 8;
 
   // Clock, reset and cycle count
   logic clk = 1'b0;
@@ -112,8 +117,9 @@ module tb_bufm;
     longint      t_end;
   } sent_t;
 
-  sent_t       sent        [int unsigned];
+  sent_t       sent         [int unsigned];
   int unsigned next_id = 1;
+  bit          committed_ids[int unsigned];
 
   //--------------------------------------------------------------------------
   // Admission model. A class's state is its total charged cells T; the
@@ -140,15 +146,7 @@ module tb_bufm;
   int unsigned commits_in = 0;
   int unsigned aborts_in = 0;
 
-  // Commit port held low from hold_from to hold_to. A frame that ends in
-  // that window may find the commit FIFO full and is then dropped although
-  // its class has room.
-  localparam int unsigned CommitFifoDepth = 4;
-  localparam longint HoldSlack = 8;
-  longint      hold_from = Unknown;
-  longint      hold_to = Unknown;
-  int unsigned full_drops = 0;
-  int unsigned hold_admits = 0;
+  int unsigned admitted_class      [Classes];
 
   function automatic int pool_size();
     int sum = 0;
@@ -184,17 +182,13 @@ module tb_bufm;
     end
     foreach (credits[i]) begin
       if (credits[i].t_late < sent[id].t_end) t_pess[credits[i].tclass] -= int'(credits[i].cells);
-      if (credits[i].t_early <= longint'(cycle)) t_opt[credits[i].tclass] -= int'(credits[i].cells);
+      if (credits[i].t_early <= sent[id].t_end + DecideWindow) begin
+        t_opt[credits[i].tclass] -= int'(credits[i].cells);
+      end
     end
     fits_pess = model_fits(t_pess, c, n);
     fits_opt  = model_fits(t_opt, c, n);
-    if (sent[id].t_end >= hold_from && sent[id].t_end <= hold_to) begin
-      if (was_admitted) hold_admits++;
-    end
-    if (!was_admitted && fits_pess && sent[id].t_end >= hold_from &&
-        sent[id].t_end <= hold_to + HoldSlack) begin
-      full_drops++;
-    end else if (!quota_sane) begin
+    if (!quota_sane) begin
       // The write port may run out of cells, so a drop is always allowed
       if (was_admitted && !fits_opt) report($sformatf("admission of frame %0d", id), 0, 1);
     end else if (fits_pess != fits_opt) begin
@@ -206,16 +200,21 @@ module tb_bufm;
     if (was_admitted) begin
       charged[c] += int'(n);
       admitted++;
+      admitted_class[c]++;
     end else begin
       dropped++;
     end
   endfunction
 
-  // Credits older than the window are folded into charged
+  // Credits older than the window are folded into charged, but only once
+  // they landed before every frame still waiting for its outcome ended,
+  // because a frame can be handed on long after its decision
   function automatic void fold_credits();
     longint done[$];
+    longint horizon = longint'(cycle) - 4 * CreditWindow;
+    if (pending.size() > 0 && sent[pending[0]].t_end < horizon) horizon = sent[pending[0]].t_end;
     foreach (credits[k]) begin
-      if (credits[k].t_late < longint'(cycle) - 4 * CreditWindow) begin
+      if (credits[k].t_late < horizon) begin
         charged[credits[k].tclass] -= int'(credits[k].cells);
         done.push_back(k);
       end
@@ -324,6 +323,8 @@ module tb_bufm;
         expect_desc.tail = bufm_commit_desc.tail;
         if (bufm_commit_desc != expect_desc)
           report($sformatf("commit descriptor of %0d", id), 0, 1);
+        if (committed_ids.exists(id)) report($sformatf("commits of frame %0d", id), 1, 2);
+        committed_ids[id] = 1'b1;
         while (pending.size() > 0 && pending[0] != id) begin
           if (drops_unmatched == 0) report("drop pulse for a frame skipped by commit", 1, 0);
           else drops_unmatched--;
@@ -341,6 +342,47 @@ module tb_bufm;
   always @(posedge clk) begin
     bufm_commit_ready <= !commit_hold && !chance(stall_pct);
   end
+
+  // Commit service: cycles from one frame handed on to the next, counted
+  // only when the next frame had ended well before and the port was ready
+  // throughout, so that the interval is the queue's own pace
+  longint last_commit = -1;
+  bit     ready_throughout = 1'b0;
+  longint service_max = 0;
+  longint service_sum = 0;
+  longint service_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && bufm_commit_valid && bufm_commit_ready) begin
+      automatic int unsigned id = bufm_commit_desc.ingress.ns[31:0];
+      if (last_commit >= 0 && ready_throughout && sent.exists(
+              id
+          ) && sent[id].t_end + 8 <= last_commit) begin
+        service_sum += longint'(cycle) - last_commit;
+        service_count++;
+        if (longint'(cycle) - last_commit > service_max)
+          service_max = longint'(cycle) - last_commit;
+      end
+      last_commit = longint'(cycle);
+      ready_throughout = 1'b1;
+    end else if (!bufm_commit_ready) begin
+      ready_throughout = 1'b0;
+    end
+  end
+
+  function automatic void service_reset();
+    service_max   = 0;
+    service_sum   = 0;
+    service_count = 0;
+  endfunction
+
+  function automatic void service_check(string what);
+    $display("commit service %s: one frame every %0.2f cycles on average, %0d at most (%0d frames)",
+             what, real'(service_sum) / real'(service_count), service_max, service_count);
+    if (service_count == 0) report({"frames waiting in the commit queue, ", what}, 1, 0);
+    if (service_max > CommitInterval)
+      report({"commit interval, ", what}, CommitInterval, service_max);
+  endfunction
 
   // Release held frames to the reader, discard or a free port
   always @(posedge clk) begin
@@ -713,6 +755,15 @@ module tb_bufm;
     end
     $display("read lead under full load: mean %0.1f, max %0d cycles",
              real'(lead_sum) / real'(lead_count), lead_max);
+    // Commit port held for about 600 cycles, then released with 65-byte
+    // frames still arriving and the reader busy, so that the queue drains
+    // while every RAM port carries full-rate traffic both ways
+    service_reset();
+    commit_hold <= 1'b1;
+    for (int i = 0; i < 70; i++) send_frame(65, 0, 1'b1);
+    commit_hold <= 1'b0;
+    for (int i = 0; i < 400; i++) send_frame(65, 0, 1'b1);
+    service_check("with 65-byte frames both ways");
     drain();
     // Lead of a frame read alone
     lead_sum   = 0;
@@ -746,8 +797,27 @@ module tb_bufm;
     end
   endtask
 
-  // Commit port held low for thousands of cycles under full-rate traffic.
-  // Every frame must still be committed in order or dropped with one pulse.
+  // Minimum frames back to back with aborts of every length that take at
+  // most one cell, so that every committed frame takes one cell
+  task automatic minimum_traffic(longint end_cycle);
+    while (longint'(cycle) < end_cycle) begin
+      automatic int unsigned pick = rnd(100);
+      if (pick < 10) begin
+        send_frame(1 + rnd(59), rnd(8), 1'b0);
+      end else begin
+        send_frame(60 + rnd(5), rnd(8), 1'b1);
+      end
+    end
+  endtask
+
+  // Frames handed on so far
+  function automatic longint commits_out();
+    return longint'(committed_ids.num());
+  endfunction
+
+  // Next unit stalled for thousands of cycles while minimum frames arrive at
+  // line rate. The pool holds every one of them, so none may be dropped, and
+  // all are handed on once and in order when the stall ends.
   task automatic commit_hold_case();
     stall_pct = 0;
     beat_gap_pct = 0;
@@ -755,25 +825,74 @@ module tb_bufm;
     beat_ready_always = 1'b1;
     set_quota(0, NumCells);
     dense_traffic(longint'(cycle) + 3000);
+    drain();
     for (int round = 0; round < 2; round++) begin
+      automatic int unsigned admitted0 = admitted;
+      automatic int unsigned dropped0 = dropped;
+      automatic int unsigned ambiguous0 = ambiguous;
+      automatic longint hold_from = longint'(cycle);
+      automatic longint out0;
+      automatic longint hold_end;
       commit_hold <= 1'b1;
-      hold_from = longint'(cycle);
-      hold_to   = Unknown;
-      dense_traffic(longint'(cycle) + 8000 + rnd(2000));
+      minimum_traffic(longint'(cycle) + 8000 + rnd(2000));
+      idle(2 * DecideWindow);
+      hold_end = longint'(cycle);
+      out0 = commits_out();
       commit_hold <= 1'b0;
-      hold_to = longint'(cycle);
-      dense_traffic(longint'(cycle) + 3000);
+      service_reset();
       drain();
-      $display("commit hold %0d: cycles %0d to %0d, %0d frames admitted and %0d dropped in it",
-               round, hold_from, hold_to, hold_admits, full_drops);
-      if (hold_admits > CommitFifoDepth) begin
-        report("frames admitted while the commit port was held", CommitFifoDepth, hold_admits);
+      $display(
+          "commit hold %0d: %0d cycles, %0d frames waiting at the end, %0d admitted and %0d dropped",
+          round, hold_end - hold_from, commits_out() - out0, admitted - admitted0,
+          dropped - dropped0);
+      service_check($sformatf("after hold %0d", round));
+      if (dropped != dropped0) report("frames dropped during the hold", 0, dropped - dropped0);
+      if (ambiguous != ambiguous0)
+        report("decisions left open by credits", 0, ambiguous - ambiguous0);
+      if (commits_out() - out0 < 800) begin
+        report("frames waiting at the end of the hold", 800, commits_out() - out0);
       end
-      if (full_drops < 100)
-        report("frames dropped while the commit port was held", 100, full_drops);
-      hold_admits = 0;
-      full_drops  = 0;
     end
+  endtask
+
+  // Next unit stalled while minimum frames of three classes arrive at line
+  // rate, with quotas that run out during the stall. Class 0 reserves 200
+  // cells, class 1 reserves none and class 2 reserves 50 with no shared
+  // limit, and the pool is 2,048 - 147 - 1,750 = 151 cells. Frames come in
+  // turn, so class 1 fills the pool with its first 151 frames before class 0
+  // has used its reservation, and the admitted counts must be 200, 151 and
+  // 50.
+  task automatic commit_quota_case();
+    int unsigned expected[3] = '{200, 151, 50};
+    stall_pct = 0;
+    beat_gap_pct = 0;
+    gap_max = 0;
+    beat_ready_always = 1'b1;
+    set_quota(0, 0);
+    quota_cfg.reserve[0]      = (CellW + 1)'(200);
+    quota_cfg.shared_limit[0] = (CellW + 1)'(100);
+    quota_cfg.shared_limit[1] = (CellW + 1)'(300);
+    quota_cfg.reserve[2]      = (CellW + 1)'(50);
+    quota_cfg.reserve[3]      = (CellW + 1)'(1500);
+    idle(10);
+    if (pool_size() != 151) report("shared pool of the quota case", 151, pool_size());
+    commit_hold <= 1'b1;
+    for (int i = 0; i < 1200; i++) send_frame(60, i % 3, 1'b1);
+    idle(2 * DecideWindow);
+    $display("commit quota: %0d no-buffer pulses during the stall", drops_unmatched);
+    if (drops_unmatched != 1200 - 401)
+      report("drops during the stall", 1200 - 401, drops_unmatched);
+    commit_hold <= 1'b0;
+    service_reset();
+    drain();
+    service_check("after the quota stall");
+    for (int c = 0; c < 3; c++) begin
+      $display("commit quota: class %0d admitted %0d of 400", c, admitted_class[c]);
+      if (admitted_class[c] != expected[c]) begin
+        report($sformatf("frames of class %0d admitted", c), expected[c], admitted_class[c]);
+      end
+    end
+    if (ambiguous != 0) report("decisions left open by credits", 0, ambiguous);
   endtask
 
   // Reset in the middle of traffic, with requests in the first cycles after
@@ -852,7 +971,10 @@ module tb_bufm;
     parse_bufm_beat   = '0;
     parse_bufm_commit = 1'b0;
     parse_bufm_desc   = '0;
-    for (int c = 0; c < Classes; c++) charged[c] = 0;
+    for (int c = 0; c < Classes; c++) begin
+      charged[c] = 0;
+      admitted_class[c] = 0;
+    end
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -877,6 +999,7 @@ module tb_bufm;
       "rate": rate_case();
       "reset": reset_case();
       "commit_hold": commit_hold_case();
+      "commit_quota": commit_quota_case();
       "nobuf": begin
         // Reservations beyond the buffer, so the write port itself runs dry
         quota_sane = 1'b0;
