@@ -6,14 +6,18 @@ abt_bufm holds the frames of one direction. It is instantiated twice:
 radio parse and seq, hold and egate. Parse writes a frame beat by beat, and
 bufm stores it in 64-byte cells taken from a free list. At the frame's last
 beat bufm decides whether the frame's class may keep those cells. An
-admitted frame is handed on as a descriptor, and a dropped or aborted frame
-gives its cells straight back. Later a reader (stamp or egate) asks for the
+admitted frame waits in the commit queue until the next unit takes its
+descriptor, and a dropped or aborted frame gives its cells straight back. Later a reader (stamp or egate) asks for the
 frame by its head cell and gets the descriptor and the beats, or asks for it
 to be discarded. The chain of cells goes back to the free list in one link
 write, whatever its length.
 
 The write port can never stall parse, so every queue on the write side is
-sized for one beat a cycle and asserted never to overflow. Wide state is
+sized for one beat a cycle and asserted never to overflow. The next unit,
+on the other hand, can stall for as long as it likes. Admitted frames wait
+in a list linked by head cell, which has room for every frame that owns
+cells, so a frame is dropped as no buffer only when its class is out of
+quota. Wide state is
 kept out of flops where a RAM already holds it: a row goes to the data RAM
 straight from the gather registers, and the descriptor of an admitted frame
 is read back from the frame table instead of being queued.
@@ -32,8 +36,9 @@ Structure
                       |  prefetch FIFO <-- free list (link RAM) <-- splice       |
                       |    4 cells         head, tail, count          ^          |
                       v                      v descriptor             |          |
-                    end FIFO --> admission slot --> commit FIFO --> bufm_commit_*|
-                                 (decide, apply)    (head cells)      |          |
+                    end FIFO --> admission slot --> commit queue --> bufm_commit_*
+                                 (decide, apply)    (list through     |          |
+                                      |              next-frame RAM)  |          |
                                       |  drop: chain -----------> free arbiter <-+
                                       +<-- class credit <-- splice    ^
                                                                       |
@@ -41,7 +46,8 @@ Structure
 
 The unit is split into the write port (``abt_bufm_write``), the free list
 with the link RAM and the prefetch FIFO (``abt_bufm_freelist``), admission
-(``abt_bufm_admit``), the free-request arbiter (``abt_bufm_free_arb``), the
+(``abt_bufm_admit``), the commit queue with the next-frame RAM
+(``abt_bufm_commit``), the free-request arbiter (``abt_bufm_free_arb``), the
 read engine (``abt_bufm_read`` and ``abt_bufm_read_beat``) and the data RAM
 with its port arbiter (``abt_bufm_data``). The frame table sits in the top
 module ``abt_bufm``. Shared types are in ``abt_bufm_pkg``.
@@ -79,9 +85,9 @@ Ports
    * - ``bufm_commit_valid/ready/desc``
      - out
      - Admitted frames in order of their last beats, with ``head`` and
-       ``tail`` filled. A four-entry FIFO absorbs short stalls. A committed
-       frame that finds it full is dropped (see Admission). At most one
-       frame every three cycles.
+       ``tail`` filled. Frames wait in the commit queue for as long as
+       ``bufm_commit_ready`` stays low and are never dropped for it. While
+       frames wait, one is passed every three cycles (see Commit queue).
    * - ``reader_req_valid/ready/head/discard``
      - in
      - Request for a committed frame by its head cell. A two-entry FIFO
@@ -101,8 +107,8 @@ Ports
    * - ``bufm_csr_drop_valid``
      - out
      - One-cycle pulse per committed frame dropped for lack of buffer
-       (reason ``DropNoBuffer``), whether its class was over quota, the
-       commit FIFO was full or the write port ran out of cells.
+       (reason ``DropNoBuffer``), whether its class was over quota or the
+       write port ran out of cells.
    * - ``bufm_csr_free_cells``
      - out
      - Cells owned by no frame: the free list plus the prefetch FIFO.
@@ -135,8 +141,13 @@ lane ``(n / 8) % 4`` of that row.
      - 2,048 x 139
      - The descriptor less its head, indexed by head cell. Four 2048x39
        macros side by side.
+   * - next frame
+     - 2,048 x 11
+     - Head cell of the frame behind each frame in the commit queue. One
+       2048x39 macro, and one at 512 cells too (512 x 9 is over 4,096
+       bits).
 
-All three RAMs are built without the wrapper's hold register
+All four RAMs are built without the wrapper's hold register
 (``HoldReadData`` 0), because every user takes the read data in the cycle
 after the read.
 
@@ -254,37 +265,14 @@ configuration. A committed frame of ``n`` cells in class ``c`` is charged
    to_reserve = min(n, reserve[c] - reserve_used[c])
    to_shared = n - to_reserve
 
-and admitted if ``shared_used[c] + to_shared <= shared_limit[c]``,
-``pool_used + to_shared <= pool`` and the commit FIFO is not full.
-Otherwise it is dropped with one ``bufm_csr_drop_valid`` pulse and its
+and admitted if ``shared_used[c] + to_shared <= shared_limit[c]`` and
+``pool_used + to_shared <= pool``. Otherwise it is dropped with one ``bufm_csr_drop_valid`` pulse and its
 chain goes to the arbiter. A no-buffer frame that parse committed is
 dropped the same way, and an aborted frame is only freed, without a pulse.
 
-A frame end never waits for the commit port. We drop a frame that finds
-the commit FIFO full, because a long stall downstream would otherwise back
-up through the end FIFO into the write port, which cannot stall parse. The
-full test uses the FIFO's registered fill level in the decision cycle. The
-push comes one cycle later, and the FIFO cannot fill in between because the
-slot pushes at most every other cycle. Aborts and no-buffer ends never use
-the commit FIFO and are taken whatever its fill.
-
-The commit FIFO holds only the head cells of admitted frames. The
-descriptor of the frame at its front is read from the frame table into one
-output register, and ``bufm_commit_valid`` rises two cycles after the head
-cell reaches the front. The table read goes after the table write and after
-the read engine's lookup, each of which takes the port for at most one cycle
-in two. The port therefore passes at most one frame every three cycles,
-which is well above the rate of frame ends (one every five cycles at most).
-The frame in the output register still counts in the fill level, so the
-full rule is the same as for a FIFO of whole descriptors. After a stall,
-though, four waiting frames drain in 12 cycles instead of 4. When the next
-unit stalls again within that time, a frame can find the FIFO full where a
-FIFO of whole descriptors would have taken it. With a single stall, however
-long, the outcome is the same, because the FIFO is full only in the cycle
-the stall ends.
-
-A frame end therefore waits at the head of the end FIFO only for the slot
-to finish the event before it, one cycle, and for the chain of the frame
+A frame end never waits for the commit port, because an admitted frame
+always finds room in the commit queue. It waits at the head of the end
+FIFO only for the slot to finish the event before it, one cycle, and for the chain of the frame
 dropped before it to enter the arbiter. That chain goes first there and
 waits only for the splice ahead of it, which the link RAM grants within a
 few cycles. Frame ends come at least five cycles apart, because a committed
@@ -345,6 +333,45 @@ Software must keep the sum of the reservations at or below
 ``NumCells - 147`` (1,901 cells). With larger reservations the pool is 0 and
 frames can run out of cells while being written, which is then reported as a
 no-buffer drop.
+
+Commit queue
+^^^^^^^^^^^^
+
+Admitted frames wait for the next unit in a list linked through the
+next-frame RAM. The RAM is indexed by head cell, and the entry of a frame
+holds the head cell of the frame admitted after it. Every frame in the
+queue owns its head cell, so the list can never need more entries than
+there are cells, and a push is never refused. Registers hold the list's
+head, tail and length. Its descriptors stay in the frame table.
+
+A push comes from the admission slot in its apply cycle, so at most every
+other cycle. If the list is empty, counting a fetch in the same cycle, the
+pushed frame becomes the head. Otherwise we write ``next[tail] = h`` and
+the pushed head ``h`` becomes the tail.
+
+The front frame moves to one output register once that register is empty.
+In one cycle we read the frame table at the head cell for the descriptor,
+and the next-frame RAM at the same address for the frame behind it. Both
+come back in the next cycle, and ``bufm_commit_valid`` rises in the cycle
+after that. So when the next unit takes a frame in cycle ``t`` and another
+frame waits, the next one is valid in cycle ``t + 3``, or a cycle later
+when the frame table or the next-frame RAM is busy. The frame table read
+goes after the table write and the read engine's lookup. A push that
+writes a link takes the next-frame RAM, and a fetch that must read a link
+then waits one cycle. With one frame in the list the fetch reads no link,
+so the two can go together.
+
+Each frame costs one link write and one link read, two accesses of the
+next-frame RAM per frame, or a quarter of its cycles at the minimum frame
+interval of 8 cycles. Nothing in the queue depends on the rate of the next
+unit, which only decides how long the list gets.
+
+Example. The next unit is stalled with frame A (head 5) in the output
+register and frame B (head 9) alone in the list, so head and tail are both
+9. Frame C (head 2) is admitted, and the queue writes ``next[9] = 2`` and
+makes 2 the tail. When the next unit takes A, one cycle reads B's
+descriptor and ``next[9]``, the list head becomes 2, and B is valid two
+cycles later.
 
 Free arbiter
 ^^^^^^^^^^^^
@@ -420,6 +447,8 @@ Latencies
      - ``NumCells`` (2,048)
    * - last beat to ``bufm_commit_valid``, admission slot idle
      - 5, or 6 when a lookup takes the frame table first
+   * - frame taken to the next ``bufm_commit_valid``, frames waiting
+     - 3, or 4 when the frame table or the next-frame RAM is busy
    * - last beat to ``bufm_csr_drop_valid``, admission slot idle
      - 2
    * - request handshake to first beat valid, read side idle (measured)
@@ -456,6 +485,12 @@ Rates
      - 66.7 % of cycles (3 writes, 3 reads per 9)
    * - link RAM use with 65-byte frames
      - 55.6 % of cycles (5 accesses per 9)
+   * - commit port with frames waiting, after a hold of about 600 cycles
+       with 65-byte frames in and out at once
+     - one frame every 3.01 cycles on average, 4 at most
+   * - the same after a hold of 8,000 to 10,000 cycles with minimum frames
+       (``bufm_commit_hold``)
+     - one frame every 3.22 cycles on average, 4 at most
 
 Where requests meet
 ^^^^^^^^^^^^^^^^^^^
@@ -480,12 +515,13 @@ Where requests meet
        at the earliest one cycle after the splice wrote it.
    * - Splice of a chain while the write port takes the list's last cell
      - Cannot happen: the list's last cell is never prefetched.
-   * - Committed frame end while the commit FIFO is full
-     - The frame is dropped as no-buffer with one pulse and its chain goes
-       to the arbiter. Waiting would let a long stall downstream overflow
-       the end FIFO.
-   * - Abort or no-buffer end while the commit FIFO is full
-     - Taken at once, since neither uses the commit FIFO.
+   * - Committed frame end while the next unit stalls
+     - The frame is admitted or dropped by its quota alone and waits in
+       the commit queue.
+   * - Push onto the commit queue and fetch of its front frame
+     - With two or more frames in the list the push writes its link and
+       the fetch retries next cycle. With one frame both go, and the pushed
+       frame becomes the head.
    * - Free of a class while a frame of that class is admitted
      - Both events need the admission slot. The frame end goes first and is
        judged without that credit. The credit is applied in the next slot,
@@ -527,7 +563,13 @@ before placement.
      - 4 fakeram7_256x256 (data), 5 fakeram7_2048x39
      - +1,311.6 ps
 
-Total negative slack is 0 in both. The layout build is the larger of the
+Total negative slack is 0 in both. These figures were taken with a
+four-entry FIFO of head cells in place of the commit queue. The queue adds
+the next-frame RAM (one more 2048x39 macro at either size), its list
+registers take about as many flops as the FIFO had, and it has not been
+synthesized yet.
+
+The layout build is the larger of the
 two because its data RAM is four 256x256 banks behind a four-way select,
 where the full-size one is two banks of 2048x39 columns. With
 ``SYNTH_HIERARCHICAL=1`` the layout build splits into admission (about
@@ -552,8 +594,8 @@ lists what was taken out.
        RAM
    * - one of the four rows of the read row FIFO
      - three rows keep one beat a cycle (see Row FIFO depth)
-   * - descriptor fields in the end FIFO, the admission slot and the commit
-       FIFO, nine entries of about 130 bits
+   * - descriptor fields of frames waiting for admission and for the next
+       unit, about 130 bits each
      - read back from the frame table when the frame is handed on
    * - hold registers of the data RAM and the frame table, 256 and 139
        bits
@@ -565,14 +607,18 @@ Verification
 ^^^^^^^^^^^^
 
 The unit testbench (``dv/unit/bufm``) drives parse beats with idle cycles
-inside frames, takes commits with random stalls, and hands every committed
+inside frames, takes commits with random stalls and now and then a stall
+of 100 to 400 cycles, and hands every committed
 frame back by a read, a discard or one of the free ports, with backpressure
 on every output. Each frame's bytes are a function of its number, so every
 byte read back is checked, along with ``keep``, ``last`` and the read
 descriptor. Admission is checked against a model of the class totals that
 the testbench keeps from the specification. A credit lands at a time the
 testbench can only bound, so a decision that differs between the fewest and
-the most credits possible is accepted either way and counted. At the end of
+the most credits possible is accepted either way and counted. A frame can
+be handed on thousands of cycles after its decision, so the model judges
+it by the credits that can have landed within 32 cycles of its last beat,
+twice the longest wait of a frame end that the checker allows. At the end of
 every test the buffer is drained and ``bufm_csr_free_cells`` must be 2,048.
 
 .. list-table::
@@ -589,7 +635,10 @@ every test the buffer is drained and ``bufm_csr_free_cells`` must be 2,048.
        and an aborted jumbo each followed at once by another
    * - ``bufm_rate``
      - 65-byte, 60-byte and 9,212-byte frames back to back in and out, and
-       the read lead of a frame alone
+       the read lead of a frame alone. Then the commit port is held for
+       about 600 cycles while 65-byte frames go on in and out. The interval
+       between frames passed while others wait is printed, and it fails
+       above 8 cycles, the minimum Ethernet frame interval
    * - ``bufm_nobuf``
      - Reservations larger than the buffer, so that the write port runs out
        of cells and marks frames no-buffer
@@ -597,10 +646,19 @@ every test the buffer is drained and ``bufm_csr_free_cells`` must be 2,048.
      - Reset in the middle of traffic, requests and frees offered in the
        first cycles after it, then traffic again
    * - ``bufm_commit_hold``
-     - Back-to-back short frames with aborts of every length, twice with
-       ``bufm_commit_ready`` held low for 8,000 to 10,000 cycles. At most
-       four frames that end in the hold are admitted, and every other one is
-       dropped with one pulse although its class has room
+     - Minimum frames at line rate with aborts of up to 59 bytes, twice
+       with ``bufm_commit_ready`` held low for 8,000 to 10,000 cycles and a
+       pool that holds them all. No frame may be dropped, at least 800 must
+       wait at the end of each hold, and all are passed once and in order
+       afterwards, with the interval checked as in ``bufm_rate``
+   * - ``bufm_commit_quota``
+     - 1,200 60-byte frames at line rate in classes 0, 1 and 2 in turn
+       while ``bufm_commit_ready`` is held low. Class 0 reserves 200 cells,
+       class 1 none and class 2 50 with no shared limit, and class 3
+       reserves 1,500 so that the pool is 151 cells. Class 1 fills the pool
+       with its first 151 frames before class 0 has used its reservation,
+       so exactly 200, 151 and 50 frames must be admitted and 799 dropped
+       during the hold, each at the frame the quota model predicts
 
 Assertions and proof
 ^^^^^^^^^^^^^^^^^^^^
@@ -616,7 +674,11 @@ FIFOs never overflow, that admission takes every frame end within 16 cycles,
 that the outputs hold still while stalled, that a frame has no gap once
 started, that charged cells stay within the buffer less the reserve, and
 that the write port never runs out of cells while the reservations are
-within bounds.
+within bounds. For the commit queue it asserts that a frame enters only
+while it owns its chain and is in the queue at most once, that frames
+leave in the order they entered, that the design's count (list, fetch in
+flight and output register) equals the frames inside, and that a push and
+a fetch never use the next-frame RAM in the same cycle.
 
 The SymbiYosys proof (``dv/formal/bufm``, run by ``make formal``) checks the
 cell properties at 16 cells (each move takes a cell from where it is, the
@@ -629,12 +691,17 @@ head to tail, every chain is linked in order (counting the write port's
 pending link), the FIFO pointers agree with their fill levels, the write
 port's cell count agrees with the beats sent, the frame table describes
 every committed frame, and every place that holds a frame (FIFOs,
-registers, frames held outside) names a whole chain that no other place
-names.
+registers, the commit queue, frames held outside) names a whole chain that
+no other place names. Every frame in the commit queue also carries its
+place in the queue. The harness checks that a frame enters the queue only
+when it is not in it and leaves only from place 0, that the design's count
+equals the frames inside, and that the list is linked in order from head
+to tail through the next-frame RAM.
 
 The proof build differs from the block in three ways. The data RAM is
 abstracted: its read data are unconstrained, because no property depends on
-frame bytes. The link RAM and the frame table use a stand-in for the RAM
+frame bytes. The link RAM, the frame table and the next-frame RAM use a
+stand-in for the RAM
 wrapper with the same behaviour that keeps each word in a register of its
 own, so that the checker can read it. The quotas are arbitrary but fixed
 for a run, and descriptor fields other than length and class are tied to
@@ -651,12 +718,15 @@ most 9,212 bytes, and hands back only frames it holds, each once.
    * - ``bmc``
      - ``make formal``
      - Pass, bounded, depth 24 (the free list is built in the first 16
-       cycles, so about 8 cycles of traffic). 141 s of CPU time.
+       cycles, so about 8 cycles of traffic). 167 s of CPU time, against
+       146 s for the unit with the commit FIFO run on the same machine
+       at the same time.
    * - ``cover``
      - ``make formal``
-     - All five cover points reached by cycle 26: a drop, a splice of a
+     - All seven cover points reached by cycle 26: a drop, a splice of a
        dropped and of a credited chain, a splice while a prefetch is in
-       flight, and a second cell taken by a frame. 69 s.
+       flight, a second cell taken by a frame, a push that links onto the
+       list tail (cycle 23) and a fetch that reads a link (cycle 24). 97 s.
    * - ``bmc30``
      - ``make formal-long``
      - Pass, bounded, depth 30 (about 14 cycles of traffic). 431 s of
@@ -671,7 +741,9 @@ most 9,212 bytes, and hands back only frames it holds, each once.
 
 Times are CPU time, measured on a machine shared with other jobs.
 ``bmc30`` and ``pdr`` are left out of ``make formal`` because they take
-longer than CI allows. For ``pdr`` every assertion feeds one property
+longer than CI allows. Note that a fetch that reads a link first happens
+in cycle 24, one past the depth of ``bmc``, so only ``bmc30`` checks the
+properties after one. For ``pdr`` every assertion feeds one property
 (``JoinProperties``), so that PDR can use the invariants together. Run with
 one property per assertion instead, abc pdr had proved 122 of the 1,663
 outputs after 20 minutes and was still at frame 16. k-induction with smtbmc

@@ -339,8 +339,17 @@ module tb_bufm;
     end
   end
 
+  // With backpressure on, the commit port also stops now and then for 100
+  // to 400 cycles, so that the commit queue runs deep in every test
+  int unsigned commit_burst = 0;
+
   always @(posedge clk) begin
-    bufm_commit_ready <= !commit_hold && !chance(stall_pct);
+    if (commit_burst != 0) begin
+      commit_burst <= commit_burst - 1;
+    end else if (stall_pct != 0 && rnd(3000) == 0) begin
+      commit_burst <= 100 + rnd(301);
+    end
+    bufm_commit_ready <= !commit_hold && (commit_burst == 0) && !chance(stall_pct);
   end
 
   // Commit service: cycles from one frame handed on to the next, counted
