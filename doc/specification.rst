@@ -41,7 +41,8 @@ Block diagram
        checks the trailer.
    * - abt_bufm
      - Keeps 2,048 cells of 64 bytes per direction, admits frames per class
-       at commit, and reads frames back for the unit that sends them.
+       at commit, keeps admitted frames in order for the next unit however
+       long it stalls, and reads frames back for the unit that sends them.
    * - abt_stamp
      - Queues frames toward the modem in eight strict-priority queues,
        numbers them per stream and appends the trailer.

@@ -1,8 +1,9 @@
 // Commit queue of the buffer manager. Admitted frames are linked in order
 // through a next-frame RAM indexed by head cell, so the queue holds every
-// frame that owns cells and a push is never refused. The frame at the front
-// is moved into the output register with its descriptor read back from the
-// frame table, one frame every three cycles while the next unit is ready.
+// frame that owns cells and a push is never refused. The front frame moves
+// into the output register with its descriptor read back from the frame
+// table, and the frame behind it is read ahead, so a waiting frame follows
+// every three cycles while the next unit is ready.
 module abt_bufm_commit #(
     parameter int unsigned NumCells = 2048,
     localparam int unsigned PtrW = $clog2(NumCells),
@@ -29,16 +30,17 @@ module abt_bufm_commit #(
     output abt_pkg::abt_desc_t bufm_commit_desc
 );
 
-  // Linked list
+  // Linked list, with the head cell of the frame behind the front one read
+  // ahead
   logic [  PtrW-1:0] list_head_q;
   logic [  PtrW-1:0] list_tail_q;
   logic [CountW-1:0] list_count_q;
-  logic              head_pending_q;
-  logic              list_single;
-  logic              list_empty_after;
+  logic [CountW-1:0] count_after;
+  logic [  PtrW-1:0] second_q;
+  logic              second_valid_q;
+  logic              read_pending_q;
 
   // Output stage
-  logic              fetch_want;
   logic              fetch;
   logic              fetch_pending_q;
   logic              out_valid_q;
@@ -51,20 +53,20 @@ module abt_bufm_commit #(
   logic              next_read;
   logic [  PtrW-1:0] next_rdata;
 
-  assign list_single = (list_count_q == CountW'(1));
-
-  // Front frame to the output stage
-  assign fetch_want = (list_count_q != '0) && !head_pending_q && !fetch_pending_q && !out_valid_q;
-  // A push that links onto the tail owns the RAM port, so a fetch that must
-  // read the next head waits one cycle. Pushes come at most every other
-  // cycle.
-  assign table_fetch_valid = fetch_want && (list_single || !push_valid);
+  // Front frame to the output stage, once the frame behind it is known
+  assign table_fetch_valid = (list_count_q != '0) &&
+      ((list_count_q == CountW'(1)) || second_valid_q) && !fetch_pending_q && !out_valid_q;
   assign table_fetch_addr = list_head_q;
   assign fetch = table_fetch_valid && table_fetch_ready;
 
-  assign next_read = fetch && !list_single;
-  assign list_empty_after = (list_count_q == '0) || (fetch && list_single);
-  assign next_write = push_valid && !list_empty_after;
+  assign count_after = list_count_q - CountW'(fetch);
+
+  // A push links onto the tail unless it finds the list empty. The read of
+  // the frame behind the front one takes any other cycle, and a fetch never
+  // needs the port, so a push can delay a fetch by one cycle at most.
+  assign next_write = push_valid && (count_after != '0);
+  assign next_read = (list_count_q >= CountW'(2)) && !second_valid_q && !read_pending_q &&
+      !next_write;
 
   abt_ram_sp #(
       .Depth       (NumCells),
@@ -85,13 +87,14 @@ module abt_bufm_commit #(
       list_head_q    <= '0;
       list_tail_q    <= '0;
       list_count_q   <= '0;
-      head_pending_q <= 1'b0;
+      second_valid_q <= 1'b0;
+      read_pending_q <= 1'b0;
     end else begin
-      head_pending_q <= next_read;
-      if (push_valid && list_empty_after) begin
+      read_pending_q <= next_read;
+      if (push_valid && (count_after == '0)) begin
         list_head_q <= push_head;
-      end else if (head_pending_q) begin
-        list_head_q <= next_rdata;
+      end else if (fetch && (list_count_q != CountW'(1))) begin
+        list_head_q <= second_q;
       end
       if (push_valid) begin
         list_tail_q <= push_head;
@@ -101,6 +104,23 @@ module abt_bufm_commit #(
       end else if (fetch && !push_valid) begin
         list_count_q <= list_count_q - 1'b1;
       end
+
+      // A push behind a lone front frame needs no read
+      if (push_valid && (count_after == CountW'(1))) begin
+        second_valid_q <= 1'b1;
+      end else if (fetch) begin
+        second_valid_q <= 1'b0;
+      end else if (read_pending_q) begin
+        second_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_valid && (count_after == CountW'(1))) begin
+      second_q <= push_head;
+    end else if (read_pending_q) begin
+      second_q <= next_rdata;
     end
   end
 

@@ -342,36 +342,45 @@ next-frame RAM. The RAM is indexed by head cell, and the entry of a frame
 holds the head cell of the frame admitted after it. Every frame in the
 queue owns its head cell, so the list can never need more entries than
 there are cells, and a push is never refused. Registers hold the list's
-head, tail and length. Its descriptors stay in the frame table.
+head, tail and length, and the head cell of the second frame in the list.
+The descriptors stay in the frame table.
 
 A push comes from the admission slot in its apply cycle, so at most every
 other cycle. If the list is empty, counting a fetch in the same cycle, the
 pushed frame becomes the head. Otherwise we write ``next[tail] = h`` and
-the pushed head ``h`` becomes the tail.
+the pushed head ``h`` becomes the tail. If the pushed frame is the second
+in the list, it also goes straight into the second-frame register.
 
-The front frame moves to one output register once that register is empty.
-In one cycle we read the frame table at the head cell for the descriptor,
-and the next-frame RAM at the same address for the frame behind it. Both
-come back in the next cycle, and ``bufm_commit_valid`` rises in the cycle
-after that. So when the next unit takes a frame in cycle ``t`` and another
-frame waits, the next one is valid in cycle ``t + 3``, or a cycle later
-when the frame table or the next-frame RAM is busy. The frame table read
-goes after the table write and the read engine's lookup. A push that
-writes a link takes the next-frame RAM, and a fetch that must read a link
-then waits one cycle. With one frame in the list the fetch reads no link,
-so the two can go together.
+The front frame moves to the output register once that register is empty
+and the second frame is known. We read the frame table at the head cell
+for the descriptor, the second frame becomes the head, and
+``bufm_commit_valid`` rises two cycles after the read. In the next free
+cycle of the next-frame RAM we read the link of the new head, so the frame
+behind it is known again two cycles later. When the next unit takes a
+frame in cycle ``t`` and another frame waits, the next one is valid in
+cycle ``t + 3`` if nothing else needs the RAMs.
 
-Each frame costs one link write and one link read, two accesses of the
-next-frame RAM per frame, or a quarter of its cycles at the minimum frame
-interval of 8 cycles. Nothing in the queue depends on the rate of the next
-unit, which only decides how long the list gets.
+The frame table read goes after the table write and the read engine's
+lookup. Lookups come at most every other cycle and table writes once per
+committed frame, so the fetch is held off for three cycles in a row at most
+(a lookup, a write and a lookup). A push takes the next-frame RAM first,
+and since pushes never come in consecutive cycles, it delays the read of a
+link by one cycle at most. A waiting frame is therefore valid by ``t + 6``
+at the latest.
+
+Each frame costs one link write and at most one link read, or a quarter of
+the next-frame RAM's cycles at the minimum frame interval of 8 cycles.
+Nothing in the queue depends on the rate of the next unit, which only
+decides how long the list gets.
 
 Example. The next unit is stalled with frame A (head 5) in the output
-register and frame B (head 9) alone in the list, so head and tail are both
-9. Frame C (head 2) is admitted, and the queue writes ``next[9] = 2`` and
-makes 2 the tail. When the next unit takes A, one cycle reads B's
-descriptor and ``next[9]``, the list head becomes 2, and B is valid two
-cycles later.
+register and frame B (head 9) alone in the list. Frame C (head 2) is
+admitted, so the queue writes ``next[9] = 2``, makes 2 the tail and puts 2
+in the second-frame register. Frame D (head 7) follows with ``next[2] = 7``.
+When the next unit takes A, the queue reads B's descriptor, the head
+becomes 2, and one cycle later ``next[2]`` is read to learn that D is
+second. B is valid two cycles after its read, and C can follow three
+cycles after B is taken.
 
 Free arbiter
 ^^^^^^^^^^^^
@@ -448,7 +457,8 @@ Latencies
    * - last beat to ``bufm_commit_valid``, admission slot idle
      - 5, or 6 when a lookup takes the frame table first
    * - frame taken to the next ``bufm_commit_valid``, frames waiting
-     - 3, or 4 when the frame table or the next-frame RAM is busy
+     - 3, and 6 at most when the frame table and the next-frame RAM are
+       busy
    * - last beat to ``bufm_csr_drop_valid``, admission slot idle
      - 2
    * - request handshake to first beat valid, read side idle (measured)
@@ -519,9 +529,11 @@ Where requests meet
      - The frame is admitted or dropped by its quota alone and waits in
        the commit queue.
    * - Push onto the commit queue and fetch of its front frame
-     - With two or more frames in the list the push writes its link and
-       the fetch retries next cycle. With one frame both go, and the pushed
-       frame becomes the head.
+     - Both go. The push finds the list as the fetch leaves it, so with one
+       frame in the list the pushed frame becomes the head, and with two it
+       becomes the second frame.
+   * - Push and read of a link on the next-frame RAM
+     - The push writes, and the read goes in the next cycle.
    * - Free of a class while a frame of that class is admitted
      - Both events need the admission slot. The frame end goes first and is
        judged without that credit. The credit is applied in the next slot,
@@ -607,19 +619,19 @@ Verification
 ^^^^^^^^^^^^
 
 The unit testbench (``dv/unit/bufm``) drives parse beats with idle cycles
-inside frames, takes commits with random stalls and now and then a stall
-of 100 to 400 cycles, and hands every committed
-frame back by a read, a discard or one of the free ports, with backpressure
-on every output. Each frame's bytes are a function of its number, so every
-byte read back is checked, along with ``keep``, ``last`` and the read
-descriptor. Admission is checked against a model of the class totals that
-the testbench keeps from the specification. A credit lands at a time the
-testbench can only bound, so a decision that differs between the fewest and
-the most credits possible is accepted either way and counted. A frame can
-be handed on thousands of cycles after its decision, so the model judges
-it by the credits that can have landed within 32 cycles of its last beat,
-twice the longest wait of a frame end that the checker allows. At the end of
-every test the buffer is drained and ``bufm_csr_free_cells`` must be 2,048.
+inside frames, takes commits with random stalls and now and then a stall of
+100 to 400 cycles, and hands every committed frame back by a read, a discard
+or one of the free ports, with backpressure on every output. Each frame's
+bytes are a function of its number, so every byte read back is checked,
+along with ``keep``, ``last`` and the read descriptor. Admission is checked
+against a model of the class totals that the testbench keeps from the
+specification. A credit lands at a time the testbench can only bound, so a
+decision that differs between the fewest and the most credits possible is
+accepted either way and counted. A frame can be handed on thousands of
+cycles after its decision, so the model judges it by the credits that can
+have landed within 32 cycles of its last beat, twice the longest wait of a
+frame end that the checker allows. At the end of every test the buffer is
+drained and ``bufm_csr_free_cells`` must be 2,048.
 
 .. list-table::
    :header-rows: 1
@@ -677,8 +689,9 @@ that the write port never runs out of cells while the reservations are
 within bounds. For the commit queue it asserts that a frame enters only
 while it owns its chain and is in the queue at most once, that frames
 leave in the order they entered, that the design's count (list, fetch in
-flight and output register) equals the frames inside, and that a push and
-a fetch never use the next-frame RAM in the same cycle.
+flight and output register) equals the frames inside, that a push and a
+read of a link never use the next-frame RAM in the same cycle, and that
+the output register is empty for at most five cycles while frames wait.
 
 The SymbiYosys proof (``dv/formal/bufm``, run by ``make formal``) checks the
 cell properties at 16 cells (each move takes a cell from where it is, the
@@ -695,8 +708,9 @@ registers, the commit queue, frames held outside) names a whole chain that
 no other place names. Every frame in the commit queue also carries its
 place in the queue. The harness checks that a frame enters the queue only
 when it is not in it and leaves only from place 0, that the design's count
-equals the frames inside, and that the list is linked in order from head
-to tail through the next-frame RAM.
+equals the frames inside, that the list is linked in order from head to
+tail through the next-frame RAM, and that the second-frame register and a
+link read in flight hold the link of the head.
 
 The proof build differs from the block in three ways. The data RAM is
 abstracted: its read data are unconstrained, because no property depends on
@@ -718,15 +732,15 @@ most 9,212 bytes, and hands back only frames it holds, each once.
    * - ``bmc``
      - ``make formal``
      - Pass, bounded, depth 24 (the free list is built in the first 16
-       cycles, so about 8 cycles of traffic). 167 s of CPU time, against
-       146 s for the unit with the commit FIFO run on the same machine
-       at the same time.
+       cycles, so about 8 cycles of traffic). 163 s of CPU time, against
+       146 s for the unit with the commit FIFO on the same machine the
+       same day.
    * - ``cover``
      - ``make formal``
-     - All seven cover points reached by cycle 26: a drop, a splice of a
+     - All seven cover points reached by cycle 28: a drop, a splice of a
        dropped and of a credited chain, a splice while a prefetch is in
        flight, a second cell taken by a frame, a push that links onto the
-       list tail (cycle 23) and a fetch that reads a link (cycle 24). 97 s.
+       list tail (cycle 23) and a read of a link (cycle 28). 129 s.
    * - ``bmc30``
      - ``make formal-long``
      - Pass, bounded, depth 30 (about 14 cycles of traffic). 431 s of
@@ -741,9 +755,9 @@ most 9,212 bytes, and hands back only frames it holds, each once.
 
 Times are CPU time, measured on a machine shared with other jobs.
 ``bmc30`` and ``pdr`` are left out of ``make formal`` because they take
-longer than CI allows. Note that a fetch that reads a link first happens
-in cycle 24, one past the depth of ``bmc``, so only ``bmc30`` checks the
-properties after one. For ``pdr`` every assertion feeds one property
+longer than CI allows. Note that a read of a link first happens in cycle
+28, past the depth of ``bmc``, so only ``bmc30`` checks the properties
+after one. For ``pdr`` every assertion feeds one property
 (``JoinProperties``), so that PDR can use the invariants together. Run with
 one property per assertion instead, abc pdr had proved 122 of the 1,663
 outputs after 20 minutes and was still at frame 16. k-induction with smtbmc

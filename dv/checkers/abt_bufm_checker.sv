@@ -344,6 +344,25 @@ module abt_bufm_checker #(
   a_queue_count :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(queue_count) == queue_in - queue_out);
 
+  // A lookup, a table write and a lookup in a row hold off the frame table
+  // read, and a push delays the read of the next link by one cycle, so the
+  // output register is empty for at most five cycles while frames wait
+  localparam int unsigned QueueWaitMax = 5;
+  int unsigned queue_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_wait_q <= 0;
+    end else if (!bufm_commit_valid && queue_count != '0) begin
+      queue_wait_q <= queue_wait_q + 1;
+    end else begin
+      queue_wait_q <= 0;
+    end
+  end
+
+  a_queue_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_wait_q <= QueueWaitMax);
+
   a_queue_next_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(queue_next_write && queue_next_read));
 

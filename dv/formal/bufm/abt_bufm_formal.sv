@@ -800,17 +800,20 @@ module abt_bufm_formal #(
       if (u_dut.u_commit.list_count_q != '0) begin
         `PROOF_CHECK(queued_q[u_dut.u_commit.list_tail_q]);
         `PROOF_CHECK(qpos_q[u_dut.u_commit.list_tail_q] == queued_count - 1'b1);
-        if (u_dut.u_commit.head_pending_q) begin
-          `PROOF_CHECK(queued_q[u_dut.u_commit.next_rdata]);
-          `PROOF_CHECK(
-              qpos_q[u_dut.u_commit.next_rdata] == queued_count -
-                       PosW'(u_dut.u_commit.list_count_q));
-        end else begin
-          `PROOF_CHECK(queued_q[u_dut.u_commit.list_head_q]);
-          `PROOF_CHECK(
-              qpos_q[u_dut.u_commit.list_head_q] == queued_count -
-                       PosW'(u_dut.u_commit.list_count_q));
-        end
+        `PROOF_CHECK(queued_q[u_dut.u_commit.list_head_q]);
+        `PROOF_CHECK(
+            qpos_q[u_dut.u_commit.list_head_q] == queued_count -
+                     PosW'(u_dut.u_commit.list_count_q));
+      end
+      if (u_dut.u_commit.second_valid_q || u_dut.u_commit.read_pending_q) begin
+        `PROOF_CHECK(u_dut.u_commit.list_count_q >= (PtrW + 1)'(2));
+        `PROOF_CHECK(!(u_dut.u_commit.second_valid_q && u_dut.u_commit.read_pending_q));
+      end
+      if (u_dut.u_commit.second_valid_q) begin
+        `PROOF_CHECK(u_dut.u_commit.second_q == next_word[u_dut.u_commit.list_head_q]);
+      end
+      if (u_dut.u_commit.read_pending_q) begin
+        `PROOF_CHECK(u_dut.u_commit.next_rdata == next_word[u_dut.u_commit.list_head_q]);
       end
       for (int c = 0; c < NumCells; c++) begin
         `PROOF_CHECK(!(queued_q[c] && held_q[c]));
