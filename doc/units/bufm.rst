@@ -7,20 +7,19 @@ radio parse and seq, hold and egate. Parse writes a frame beat by beat, and
 bufm stores it in 64-byte cells taken from a free list. At the frame's last
 beat bufm decides whether the frame's class may keep those cells. An
 admitted frame waits in the commit queue until the next unit takes its
-descriptor, and a dropped or aborted frame gives its cells straight back. Later a reader (stamp or egate) asks for the
-frame by its head cell and gets the descriptor and the beats, or asks for it
-to be discarded. The chain of cells goes back to the free list in one link
-write, whatever its length.
+descriptor, and a dropped or aborted frame gives its cells straight back.
+Later a reader (stamp or egate) asks for the frame by its head cell and gets
+the descriptor and the beats, or asks for it to be discarded. The chain of
+cells goes back to the free list in one link write, whatever its length.
 
 The write port can never stall parse, so every queue on the write side is
-sized for one beat a cycle and asserted never to overflow. The next unit,
-on the other hand, can stall for as long as it likes. Admitted frames wait
-in a list linked by head cell, which has room for every frame that owns
-cells, so a frame is dropped as no buffer only when its class is out of
-quota. Wide state is
-kept out of flops where a RAM already holds it: a row goes to the data RAM
-straight from the gather registers, and the descriptor of an admitted frame
-is read back from the frame table instead of being queued.
+sized for one beat a cycle and asserted never to overflow. The next unit, on
+the other hand, can stall for as long as it likes. Admitted frames wait in a
+list linked by head cell, which has room for every frame that owns cells, so
+a frame is dropped as no buffer only when its class is out of quota. Wide
+state is kept out of flops where a RAM already holds it: a row goes to the
+data RAM straight from the gather registers, and the descriptor of an
+admitted frame is read back from the frame table instead of being queued.
 
 Structure
 ^^^^^^^^^
@@ -36,9 +35,9 @@ Structure
                       |  prefetch FIFO <-- free list (link RAM) <-- splice       |
                       |    4 cells         head, tail, count          ^          |
                       v                      v descriptor             |          |
-                    end FIFO --> admission slot --> commit queue --> bufm_commit_*
-                                 (decide, apply)    (list through     |          |
-                                      |              next-frame RAM)  |          |
+                    end FIFO --> admission slot --> commit queue -> bufm_commit_*|
+                                 (decide, apply)    (linked by        |          |
+                                      |             head cell)        |          |
                                       |  drop: chain -----------> free arbiter <-+
                                       +<-- class credit <-- splice    ^
                                                                       |
@@ -271,16 +270,16 @@ chain goes to the arbiter. A no-buffer frame that parse committed is
 dropped the same way, and an aborted frame is only freed, without a pulse.
 
 A frame end never waits for the commit port, because an admitted frame
-always finds room in the commit queue. It waits at the head of the end
-FIFO only for the slot to finish the event before it, one cycle, and for the chain of the frame
-dropped before it to enter the arbiter. That chain goes first there and
-waits only for the splice ahead of it, which the link RAM grants within a
-few cycles. Frame ends come at least five cycles apart, because a committed
-frame has at least eight beats and an aborted frame takes its first cell at
-its fourth beat and ends one beat later at the earliest. So the four-entry
-end FIFO never fills. The checker asserts that no end waits 16 cycles or
-more and that the FIFO never overflows, and the unit tests see at most one
-end in it and a wait of at most one cycle.
+always finds room in the commit queue. It waits at the head of the end FIFO
+only for the slot to finish the event before it, one cycle, and for the
+chain of the frame dropped before it to enter the arbiter. That chain goes
+first there and waits only for the splice ahead of it, which the link RAM
+grants within a few cycles. Frame ends come at least five cycles apart,
+because a committed frame has at least eight beats and an aborted frame
+takes its first cell at its fourth beat and ends one beat later at the
+earliest. So the four-entry end FIFO never fills. The checker asserts that
+no end waits 16 cycles or more and that the FIFO never overflows, and the
+unit tests see at most one end in it and a wait of at most one cycle.
 
 A credit of ``n`` cells takes them from the class's shared count first,
 then from its reservation. The split held by a class therefore depends only
@@ -581,15 +580,14 @@ the next-frame RAM (one more 2048x39 macro at either size), its list
 registers take about as many flops as the FIFO had, and it has not been
 synthesized yet.
 
-The layout build is the larger of the
-two because its data RAM is four 256x256 banks behind a four-way select,
-where the full-size one is two banks of 2048x39 columns. With
-``SYNTH_HIERARCHICAL=1`` the layout build splits into admission (about
-7,200 cells, most of them the class counters and their headroom
-registers), the beat side of the read engine (about 4,900, most of them
-the three-row FIFO), the rest of the read engine (about 3,200), the data
-RAM's bank select (about 2,000) and the write port, free list and arbiter
-(about 3,600).
+The layout build is the larger of the two because its data RAM is four
+256x256 banks behind a four-way select, where the full-size one is two banks
+of 2048x39 columns. With ``SYNTH_HIERARCHICAL=1`` the layout build splits
+into admission (about 7,200 cells, most of them the class counters and their
+headroom registers), the beat side of the read engine (about 4,900, most of
+them the three-row FIFO), the rest of the read engine (about 3,200), the
+data RAM's bank select (about 2,000) and the write port, free list and
+arbiter (about 3,600).
 
 With rows and descriptors in flops the unit had 41,322 cells and 21 macros
 at full size, and 33,618 cells and 9 macros in the layout build. The table
@@ -743,7 +741,7 @@ most 9,212 bytes, and hands back only frames it holds, each once.
        list tail (cycle 23) and a read of a link (cycle 28). 129 s.
    * - ``bmc30``
      - ``make formal-long``
-     - Pass, bounded, depth 30 (about 14 cycles of traffic). 431 s of
+     - Pass, bounded, depth 30 (about 14 cycles of traffic). 563 s of
        CPU time.
    * - ``pdr``
      - ``make formal-long``
