@@ -690,6 +690,55 @@ left out of the release figures, because the release target applies to an
 open gate. They are still checked for order, the hold limit and the
 window.
 
+Proofs
+------
+
+``make formal`` runs the SymbiYosys proofs of bufm and hold at small sizes,
+at most three tasks at a time, each with a limit of 480 s. A task passes
+only on the result it expects, so a time-out or an undecided proof fails.
+``make formal-long`` runs the deeper tasks, with limits of up to an hour.
+The hold harness, its abstractions and the witnesses' steps are described
+in the abt_hold unit document (section Proofs).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 14 50
+
+   * - Hold task
+     - Target
+     - Depth
+     - Shows
+   * - ``order``
+     - ``make formal``
+     - 33, bounded
+     - The hold properties with forward steps through the tbase handshake
+   * - ``steps``
+     - ``make formal``
+     - 33, bounded
+     - The same with steps in both directions
+   * - ``cover``
+     - ``make formal``
+     - 33
+     - Both kinds of sweep, the sweep queue, a backward step and a release
+   * - ``first``, ``second``
+     - ``make formal``
+     - 33
+     - One and two releases after a forward step
+   * - ``release``
+     - ``make formal``
+     - 37
+     - Three releases, one after a forward step and one after a backward
+       step that follows it
+   * - ``order_deep``, ``steps_deep``
+     - ``make formal-long``
+     - 37, bounded
+     - As ``order`` and ``steps``, to the depth of the third release
+   * - ``turn``, ``sweep``, ``replay``
+     - ``make formal-long``
+     - 48 to 52
+     - A full turn of the loader, the end of a sweep and the admission of
+       its queue
+
 Results
 -------
 

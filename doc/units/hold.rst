@@ -758,23 +758,44 @@ Proofs
 
 ``dv/formal/hold/abt_hold.sby`` runs SymbiYosys on the harness
 ``abt_hold_formal`` at 8 slots, a 4-entry sorter and 16 cells. The slot
-width is the parameter ``SlotWidthNs`` of ``abt_hold`` (256 ns in the block,
-a power of two). The proof sets it to 8 ns, so a turn is 64 ns and the
-egress lead time, half a slot, is 4 ns. At 256 ns a slot lasts about 92
-cycles and the wheel never turns within a proof, while at 8 ns schedule
-time crosses a slot in 3 cycles or more, about as fast as the loader walks
-empty slots.
+width is the parameter ``SlotWidthNs`` of ``abt_hold`` (256 ns in the
+block). The proof sets it to 8 ns, so a turn is 64 ns and the egress lead
+time, half a slot, is 4 ns. The harness sets ``slot_limit`` 2, ``max_hold``
+32 ns and ``late_tolerance`` 16 ns (48 ns, the horizon less two slots).
 
-The harness sets ``slot_limit`` 2, ``max_hold`` 32 ns and
-``late_tolerance`` 16 ns (48 ns, the horizon less two slots). Start time and
-offset are arbitrary, so the nanosecond field may wrap. Schedule time
-advances 0 to 3 ns a cycle. A forward step of 1 to 511 ns (up to eight
-turns) may come from the first cycle on, and task ``steps`` also allows
-backward steps of the same size. Steps come at any time, at least five
-cycles apart, also during a sweep, its queue or a drain, so a turn step can
-wait to be taken up. Frames have a release time within 64 ns of schedule time, with 4
-fraction bits, and a head cell that hold does not hold already. Egate is
-always ready, and the free port is ready or not in any cycle.
+The harness plays tbase and seq. Schedule time starts 22 ns before the
+nanosecond field wraps, with an offset of 1,000 ns, and runs at 1 ns a
+cycle, so a slot lasts 8 cycles and the field wraps at cycle 23 of every
+run. tbase is modelled by its handshake. A step of 1 to 511 ns (up to eight
+turns) is committed only in a cycle in which ``hold_tbase_ready`` is high
+and ``tbase_step_busy`` is low. Busy is then high from the next cycle up to
+and including the step event, which comes 1 to 8 cycles after the commit
+(tbase uses 7). Schedule time and offset change in any cycle of busy up to
+and including the event, because hold must not rely on when the change
+shows. Tasks ``order`` and ``order_deep`` have forward steps only, and the
+other tasks have steps in both directions. Frames arrive in any cycle, with a release time
+within 64 ns of schedule time (4 fraction bits) and head cells 0, 1, 2 and
+3 in order of arrival. Egate's ready and the free port's ready are free in
+every cycle, with no fairness bound, because no property needs progress
+while egate stalls.
+
+The proof is cut down in four ways to reach releases within its depth:
+
+* Start time, offset and rate are fixed. With a free start time and 0 to 3
+  ns a cycle, as in the earlier form of this proof, abc bmc3 took minutes a
+  step from step 28. Time that
+  stands still, and time that runs ahead of the loader, are not covered. In
+  the block a slot lasts 92 cycles, so the loader only lags after a step.
+* At most four frames and two steps per run.
+* Head cells are not reused within a run.
+* The start time is placed so that a slot begins as the slot table is
+  cleared. The loader then catches up within 7 cycles and ready first
+  rises at cycle 16.
+
+Even so, frames need most of the depth to get through. The slot table is
+cleared in cycles 1 to 8, and admission waits a further 8 cycles for its
+early threshold, so no frame is judged before cycle 17. A frame is
+released about 10 cycles after it is judged, at the earliest at cycle 27.
 
 .. list-table::
    :header-rows: 1
@@ -796,7 +817,12 @@ always ready, and the free port is ready or not in any cycle.
    * - The sorter is in key order and takes no insert when full
      - ``abt_hold_formal_checker``
      - ``a_sorter_order``, ``a_sorter_room``
-   * - A due head leaves the sorter within 12 cycles
+   * - No head leaves the sorter before it is due, except in the sweep and
+       drain after a step of two turns or more
+     - ``abt_hold_formal_checker``
+     - ``a_pop_due``
+   * - A due head leaves the sorter within 12 cycles, not counting cycles
+       in which egate holds a frame back
      - ``abt_hold_formal_checker``
      - ``a_departure``
 
@@ -805,9 +831,18 @@ properties are immediate assertions over auxiliary state, because the Yosys
 front end takes no implication, and ``abt_hold_checker`` states each of
 them again as concurrent SVA, which every unit and top-level test runs.
 
+A witness task asserts that an event never happens and expects the
+assertion to fail. It runs abc bmc3 without the proof properties, because
+smtbmc cover mode spends too long proving an event unreachable at the
+steps before it. Every abc task maps the unit's memories to flops before
+SymbiYosys writes the AIGER model, because the AIGER witness of an unmapped
+memory cannot be read back. The steps in the table are those SymbiYosys
+reports, one or two cycles after the event, because the witness flags are
+registered and a clocked assertion is reported a step late.
+
 .. list-table::
    :header-rows: 1
-   :widths: 12 18 20 50
+   :widths: 14 14 26 46
 
    * - Task
      - Target
@@ -815,81 +850,78 @@ them again as concurrent SVA, which every unit and top-level test runs.
      - Result
    * - ``order``
      - ``make formal``
-     - BMC, forward steps only
-     - Pass, bounded, depth 28. 82 s of CPU time
+     - BMC, forward steps, depth 33
+     - Pass. 119 s of CPU time, 165 s wall
    * - ``steps``
      - ``make formal``
-     - BMC, steps both ways
-     - Pass, bounded, depth 28. 109 s
+     - BMC, steps both ways, depth 33
+     - Pass. 159 s, 211 s wall
    * - ``cover``
      - ``make formal``
-     - Cover, depth 28
-     - All five cover points reached: a sweep after a step of two
-       turns and one after a lag of a turn (step 10), waiting steps of a
-       turn or more and of less than a turn in all (step 15), and a frame
-       appended to the sweep queue (step 23). 62 s
+     - Cover, depth 33
+     - All five cover points reached: a backward step event at step 17, a
+       sweep after a step of two turns and one after a lag of a turn at
+       step 19, a release at step 27 and a frame appended to the sweep
+       queue at step 28. 30 s
+   * - ``first``, ``second``
+     - ``make formal``
+     - Witnesses, depth 33
+     - The first release after a forward step is at step 29, and two such
+       releases at step 32. 31 s each
    * - ``release``
      - ``make formal``
-     - Witness, depth 29
-     - The first frame reaches egate at step 28. 32 s
+     - Witness, depth 37
+     - Three releases, one after a forward step and one after a backward
+       step that came after it, at step 36. 33 s
+   * - ``order_deep``, ``steps_deep``
+     - ``make formal-long``
+     - BMC as ``order`` and ``steps``, depth 37
+     - ``steps_deep`` fails at step 34 (a frame lost, see below), after
+       431 s of CPU time, 479 s wall. ``order_deep`` was not run to its end
    * - ``turn``, ``sweep``, ``replay``
      - ``make formal-long``
      - Witnesses, depth 48 to 52
-     - A full turn of the loader completes at step 37, a sweep ends at step
-       38 and the first queued frame is admitted at step 39. 41 s, 35 s and
-       77 s, run as single sby tasks without the bufm tasks of the target
+     - A full turn of the loader completes at step 38, a sweep ends at step
+       47 and the first queued frame is admitted at step 48. 23 s, 27 s and
+       32 s
 
-Times are CPU time. They were measured on a machine shared with other
-jobs, where the wall time was two to six times longer.
+Times were measured on a machine shared with other jobs.
 
-A witness task asserts that an event never happens and expects the
-assertion to fail, with abc bmc3 and without the proof properties. It is
-used where smtbmc cover mode spends too long proving an event unreachable
-at the steps before it. The witness tasks map the unit's memories to flops
-before SymbiYosys writes the AIGER model, because the AIGER witness of an
-unmapped memory cannot be read back.
+The ``release`` witness runs as follows. A step of +4 ns is committed at
+cycle 16 and its event comes at cycle 17. The first frame is released at
+cycle 30. A step of -8 ns is committed at cycle 27 with its event at cycle
+33, and the second and third frames are released at cycles 33 and 34.
 
-The bounded proofs stop at depth 28, and the ``release`` witness shows
-that no frame can reach egate before step 28. Within the depth the
-properties are checked on whatever the first 28 cycles can reach at the
-free port, in the slot lists and in the sorter, but the two properties at
-the egate port are never exercised. The proofs reach the start of a sweep
-of either kind, steps that wait and frames appended to the sweep
-queue (``cover``). They do
-not reach a full turn, the end of a sweep or the admission of the sweep
-queue, which the witnesses place at steps 37, 38 and 39, about ten cycles
-past the step at which every engine stalls.
+The bounded proofs in ``make formal`` stop at depth 33, which covers the
+first two releases after a forward step but not the third release. From
+step 31 on, each step about doubles the time of the proof. ``steps_deep``
+took 437 s of CPU time for the steps up to 33, so at that rate depth 37
+takes about an hour and a half, more than the hour that ``make
+formal-long`` allows. Once the fault below is fixed, the deep tasks may
+therefore end in a time-out, which counts as a failure. What lies past
+depth 33 (the third release, a full turn, the end of a sweep, the queue's
+admission and the offset records' values) rests on the witnesses and on
+the unit tests, which check every S against the reference model.
 
-We tried to go deeper and failed. Task ``order`` at depth 30 (smtbmc with
-bitwuzla) spent 7 minutes of CPU time on step 28 without a result and was
-stopped. abc bmc3 at depths of 34 to 50 slowed to minutes a step from step 28 on,
-where the first frame can reach egate, and no run got past step 30 (on a
-machine shared with other jobs). That stall stayed with a fixed start time and
-offset, with at most five frames per run, with only four head cells, and
-with only the sorter and departure properties left. smtbmc with yices and
-with boolector, and btormc, were slower and were stopped before step 28.
-The stall comes from proving properties of the first released frames
-through the whole pipeline (S through admission, the info RAM and the
-sorter), not from the wheel size.
-k-induction of the sorter properties alone fails at once, on a sorter
-whose keys lie half the key range apart, which admission never allows. An
-unbounded proof therefore needs invariants that tie every key and every S
-in the unit to schedule time, and we have not written them.
+The deep tasks find a frame that is never released. Frames 0 and 1 arrive
+in cycles 13 and 16 with S in slot 2, a slot or two ahead of schedule time.
+A step of +64 ns, one turn, is committed in cycle 24 and its event comes in
+cycle 25. It leaves the loader 8 slots behind, which is not more than a
+turn, so no sweep starts, but frame 1, still in admission, is marked stale.
+Frame 0 is appended to slot 2 in cycle 25. Outside a sweep the list engine
+reads the slot entry only for a frame that is not stale, so frame 1 is
+admitted against the entry read for an earlier operation, and in cycle 30
+it starts a new list in slot 2 that leaves frame 0 out. The walk of slot 2
+then finds only frame 1, which leaves in cycle 33 ahead of frame 0
+(``a_release_order`` at step 34), and frame 0 stays in the unit. A step of
+one to two turns that leaves the loader no more than a turn behind, with a
+frame in admission, is enough. The deep tasks fail until the unit is
+fixed.
 
-The proof found one fault, since fixed. The due test once compared whole
-nanoseconds with "at or below", so with schedule time standing still a
-frame could reach egate up to 1 ns before S less the lead time. The test is
-now "below".
-
-The earlier form of this proof (256 ns slots, steps after cycle 32, depth
-28) had the same pipeline ahead of egate, so its release properties were
-not exercised either. It bounded the departure wait at 6 cycles, and
-``hold_sweep_traffic`` shows longer waits during sweeps, which that proof
-never reached. The proof now uses the 12 cycles of ``abt_hold_checker``.
-What lies past the depth (releases, a full turn, the end of a sweep, the
-queue's admission, the drain, egate backpressure, and the offset records'
-values) rests on the unit tests, which check every S against the
-reference model.
+The proof found one earlier fault, since fixed. The due test once compared
+whole nanoseconds with "at or below", so with schedule time standing still
+a frame could reach egate up to 1 ns before S less the lead time. The test
+is now "below".
 
 Verification results
 ^^^^^^^^^^^^^^^^^^^^

@@ -18,6 +18,8 @@ case $set_name in
       "dv/formal/hold/abt_hold.sby steps 480"
       "dv/formal/hold/abt_hold.sby cover 480"
       "dv/formal/hold/abt_hold.sby release 480"
+      "dv/formal/hold/abt_hold.sby first 480"
+      "dv/formal/hold/abt_hold.sby second 480"
       "dv/formal/bufm/abt_bufm.sby bmc 480"
       "dv/formal/bufm/abt_bufm.sby cover 480"
     )
@@ -26,6 +28,8 @@ case $set_name in
     tasks=(
       "dv/formal/bufm/abt_bufm.sby bmc30 3600"
       "dv/formal/bufm/abt_bufm.sby pdr 2700"
+      "dv/formal/hold/abt_hold.sby order_deep 3600"
+      "dv/formal/hold/abt_hold.sby steps_deep 3600"
       "dv/formal/hold/abt_hold.sby turn 3600"
       "dv/formal/hold/abt_hold.sby sweep 3600"
       "dv/formal/hold/abt_hold.sby replay 3600"

@@ -2,7 +2,8 @@
 module abt_hold_formal_checker #(
     parameter int unsigned KeyW = 14,
     parameter int unsigned Entries = 4,
-    parameter int unsigned DepartureBound = 12
+    parameter int unsigned DepartureBound = 12,
+    parameter int unsigned SlotWidthNs = 8
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -18,7 +19,12 @@ module abt_hold_formal_checker #(
     input logic [        KeyW-1:0] sorter_head_key,
     input logic [     Entries-1:0] sorter_valid,
     input logic [Entries*KeyW-1:0] sorter_keys,
-    input logic                    head_due
+    input logic                    head_due,
+    input logic                    egate_valid,
+    input logic                    egate_ready,
+    input logic [        KeyW-1:0] time_ns,
+    input logic                    list_drain,
+    input logic                    list_giant_sweep
 );
 
   logic [    15:0] in_list_q;
@@ -44,20 +50,31 @@ module abt_hold_formal_checker #(
     end
   end
 
-  // Departure: a due head leaves within the bound (egate always ready)
+  // Departure: a due head leaves within the bound while egate takes frames
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       waiting_q <= '0;
-    end else if (sorter_head_valid && head_due && !sorter_pop) begin
+    end else if (sorter_head_valid && head_due && !sorter_pop && !(egate_valid && !egate_ready)) begin
       waiting_q <= waiting_q + 4'd1;
     end else begin
       waiting_q <= '0;
     end
   end
 
+  // Due key from schedule time, apart from the release stage's own
+  logic [KeyW-1:0] due_key_q;
+  logic [KeyW-1:0] due_difference;
+
+  always_ff @(posedge clk) begin
+    due_key_q <= time_ns + KeyW'(SlotWidthNs / 2);
+  end
+
+  assign due_difference = sorter_head_key - due_key_q;
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
       assert (waiting_q <= 4'(DepartureBound));
+      if (sorter_pop && !list_drain && !list_giant_sweep) assert (due_difference[KeyW-1]);
       assert (!sorter_insert_valid || sorter_has_room);
       for (int i = 0; i + 1 < Entries; i++) begin
         if (sorter_valid[i+1]) begin
@@ -77,8 +94,9 @@ module abt_hold_formal_checker #(
 endmodule
 
 bind abt_hold abt_hold_formal_checker #(
-    .KeyW   (KeyW),
-    .Entries(NumSorterEntries)
+    .KeyW       (KeyW),
+    .Entries    (NumSorterEntries),
+    .SlotWidthNs(SlotWidthNs)
 ) u_formal_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -95,5 +113,10 @@ bind abt_hold abt_hold_formal_checker #(
     .sorter_head_key(sorter_head_key),
     .sorter_valid(u_sorter.valid_q),
     .sorter_keys(u_sorter.key_flat),
-    .head_due(u_release.head_due)
+    .head_due(u_release.head_due),
+    .egate_valid(hold_egate_valid),
+    .egate_ready(hold_egate_ready),
+    .time_ns(tbase_sched_time.ns[KeyW-1:0]),
+    .list_drain(u_list.drain_q),
+    .list_giant_sweep(u_list.flush_q && u_list.sweep_giant_q)
 );
