@@ -726,9 +726,9 @@ and including the step event, which comes 1 to 8 cycles after the commit
 (tbase uses 7). Schedule time and offset change in any cycle of busy up to
 and including the event, because hold must not rely on when the change
 shows. Tasks ``order`` and ``order_deep`` have forward steps only, and the
-other tasks have steps in both directions. Frames arrive in any cycle, with a release time
-within 64 ns of schedule time (4 fraction bits) and head cells 0, 1, 2 and
-3 in order of arrival. Egate's ready and the free port's ready are free in
+other tasks have steps in both directions. Frames arrive in any cycle, with
+a release time within 64 ns of schedule time (4 fraction bits) and head
+cells 0, 1, 2 and 3 in order of arrival. Egate's ready and the free port's ready are free in
 every cycle, with no fairness bound, because no property needs progress
 while egate stalls.
 
@@ -736,9 +736,9 @@ The proof is cut down in four ways to reach releases within its depth:
 
 * Start time, offset and rate are fixed. With a free start time and 0 to 3
   ns a cycle, as in the earlier form of this proof, abc bmc3 took minutes a
-  step from step 28. Time that
-  stands still, and time that runs ahead of the loader, are not covered. In
-  the block a slot lasts 92 cycles, so the loader only lags after a step.
+  step from step 28. Time that stands still, and time that runs ahead of
+  the loader, are not covered. In the block a slot lasts 92 cycles, so the
+  loader only lags after a step.
 * At most four frames and two steps per run.
 * Head cells are not reused within a run.
 * The start time is placed so that a slot begins as the slot table is
@@ -856,11 +856,12 @@ depth 33 (the third release, a full turn, the end of a sweep, the queue's
 admission and the offset records' values) rests on the witnesses and on
 the unit tests, which check every S against the reference model.
 
-The deep tasks find a frame that is never released. Frames 0 and 1 arrive
-in cycles 13 and 16 with S in slot 2, a slot or two ahead of schedule time.
-A step of +64 ns, one turn, is committed in cycle 24 and its event comes in
-cycle 25. It leaves the loader 8 slots behind, which is not more than a
-turn, so no sweep starts, but frame 1, still in admission, is marked stale.
+The deep tasks find a frame that is never released. In ``steps_deep``
+frames 0 and 1 arrive in cycles 12 and 15 with S in slot 2, a slot or two
+ahead of schedule time. A step of +65 ns, just over a turn, is committed in
+cycle 24 and shows in cycle 26. It leaves the loader 8 slots behind, which
+is not more than a turn, so no sweep starts, but frame 1, still in
+admission, is marked stale.
 Frame 0 is appended to slot 2 in cycle 25. Outside a sweep the list engine
 reads the slot entry only for a frame that is not stale, so frame 1 is
 admitted against the entry read for an earlier operation, and in cycle 30
