@@ -10,7 +10,10 @@ checks. The changed gate list and sequence timeout then had the same
 plan review, which gave rows 20 to 22 and 24. Row 25 came from the hold
 pipeline model and the hold unit tests, and row 26 from a top-level hop
 test. Row 27 records the changes to the buffer plan that cut bufm to half
-its size, which had the same plan review.
+its size, which had the same plan review. Rows 28 to 32 came from the plan
+review of the change that applies time steps one at a time, queues
+committed frames without a limit and moves the list switch 8,192 ns past
+its request.
 
 .. list-table::
    :header-rows: 1
@@ -257,3 +260,56 @@ its size, which had the same plan review.
        case of two stalls close together is a known issue.
      - bufm_rate (1.000 beat a cycle each way), hop_line_rate,
        hop_line_rate_small, the bufm checker
+   * - 28
+     - A +400 us step leaves the loader 1,563 slots behind. A frame with S
+       781 slots past schedule time is 2,344 slots ahead of the loader but
+       296 by slot index, so the walk moves it into the sorter 200 us
+       early. With the loader allowed a turn of lag before a step, the keys
+       can reach past four turns.
+     - high
+     - Hold is ready for a step only with the loader caught up, and tbase
+       waits for it. A frame whose slot lies a turn or more ahead of the
+       loader waits in admission.
+     - steps_ahead_of_loader (frames a turn ahead of the loader during the
+       walk), steps_hold_ahead (steps of 0.95, 1.95, 0.95 and 0.95 turns
+       and ten turn steps, each written as soon as STEP_PENDING clears)
+   * - 29
+     - +50 us and then -50 us written during a lag sweep. Merged into one
+       waiting step they cancel, while applied one by one they release
+       frames early and raise the offset, so the model cannot tell the
+       outcome. A load merged over a waiting step would also add that
+       step.
+     - medium
+     - No merging. A step or load written while one waits is refused with
+       pslverr and changes nothing. A load is applied as its value plus the
+       time it waited.
+     - steps_refused (committing writes in adjacent transfers), steps_load_wait
+   * - 30
+     - Two -20 us steps 40 cycles apart. Hold is ready again at once, and
+       the second lands in egate's realignment after the first, which
+       takes 130 to 200 clocks.
+     - medium
+     - A step is applied only when egate's remainder engine is idle as
+       well.
+     - steps_qbv_busy (steps written right after a change request, and
+       pairs 40 cycles apart with and without a change pending)
+   * - 31
+     - A 2 ms load while frames arrive. A frame admitted during the sweep
+       into a slot not yet swept is passed on by the drain, which has no
+       due test, and holds up due frames at its class head for 150 us.
+     - medium
+     - Frames admitted during a sweep join the sweep queue and reach their
+       slots after the sweep and its drain, so the drain sees only frames
+       judged before the step.
+     - steps_load_sweep (60-byte frames at line rate through the sweep, due
+       5 us and 150 us after arrival)
+   * - 32
+     - At the full 272 us hold range, 2 Gb/s of 65-byte frames needs 1,528
+       cells, not the 1,404 of the budget. A scheduled frame can then fall
+       into the shared pool and, with no-buffer drops only by quota, be
+       dropped.
+     - medium
+     - The budget states 1,528 cells, and the scheduled class toward
+       Ethernet reserves 1,612 at reset.
+     - hop_sched_reserve (BRIDGE_DELAY for the full hold range, shared pool
+       full), csr_reset (reset values)

@@ -1,5 +1,8 @@
 // Top-level tests, selected with +test=NAME
 
+typedef class abt_step_writer;
+typedef class abt_pausing_sender;
+
 class abt_traffic;
   static int unsigned next_uid = 1;
   abt_rng rng;
@@ -99,6 +102,7 @@ class abt_tests;
   longint unsigned init_cycles;
   int steps_written;
   int unsigned scheduled_jumbo_frames;
+  abt_step_writer step_writers[string];
 
   function new(virtual abt_ctl_if ctl);
     this.ctl = ctl;
@@ -340,7 +344,6 @@ class abt_tests;
       "qbv_ignored": test_qbv_ignored();
       "slew_rate_zero": test_slew_rate_zero();
       "steps_forward_many": test_steps_forward_many();
-      "steps_epoch_alias": test_steps_epoch_alias();
       "steps_close_pair": test_steps_close_pair();
       "steps_mixed": test_steps_mixed();
       "steps_edge": test_steps_edge();
@@ -352,6 +355,12 @@ class abt_tests;
       "steps_sub_turn": test_steps_sub_turn();
       "hop_steps_random": test_hop_steps(0);
       "hop_steps_sub_turn": test_hop_steps(1);
+      "steps_refused": test_steps_refused();
+      "steps_load_wait": test_steps_load_wait();
+      "steps_qbv_busy": test_steps_qbv_busy();
+      "steps_hold_ahead": test_steps_hold_ahead();
+      "steps_ahead_of_loader": test_steps_ahead_of_loader();
+      "steps_load_sweep": test_steps_load_sweep();
       default: abt_log::error("plusarg +test", "a known test name", name == "" ? "none" : name);
     endcase
     finish();
@@ -381,7 +390,6 @@ class abt_tests;
                            output longint unsigned write_start);
   extern function abt_tb_time_t time_at(abt_block_env env, longint unsigned cycle);
   extern task test_steps_forward_many();
-  extern task test_steps_epoch_alias();
   extern task test_steps_close_pair();
   extern task test_steps_mixed();
   extern task test_steps_edge();
@@ -403,9 +411,22 @@ class abt_tests;
   extern task stop_inside_frame(abt_stream_monitor monitor, abt_stream_sink sink);
   extern task test_reset_held();
   extern task test_corner_sorter_equal();
+  extern function abt_step_writer writer_of(abt_block_env env);
+  extern task check_no_buffer(abt_block_env env, string when);
+  extern task read_committed(abt_block_env env, bit [11:0] base, output abt_tb_time_t value);
+  extern task pause_arrivals(abt_pausing_sender sender);
+  extern task refused_pair(abt_step_writer writer, abt_pausing_sender sender, bit first_load, bit second_load, bit busy,
+                           output bit refused);
+  extern task test_steps_refused();
+  extern task test_steps_load_wait();
+  extern task test_steps_qbv_busy();
+  extern task test_steps_hold_ahead();
+  extern task test_steps_ahead_of_loader();
+  extern task test_steps_load_sweep();
   `include "abt_tb_tests_gates.svh"
   `include "abt_tb_tests_gates2.svh"
 endclass
 
 `include "abt_tb_tests_wrap.svh"
+`include "abt_tb_tests_handshake.svh"
 `include "abt_tb_tests_steps2.svh"

@@ -30,37 +30,34 @@ class abt_held_sender;
   endtask
 endclass
 
-// Steps of the given sizes, gap_cycles apart, announced to the model first so that frames
-// in admission meanwhile may be judged on either side. Forward steps here move both ends.
+// Steps of the given sizes, announced to the model first so that frames in admission
+// meanwhile may be judged on either side. Each is written gap_cycles after the one before
+// and once STEP_PENDING is clear. Forward steps here move both ends.
 task abt_tests::forward_steps(abt_block_env env, longint sizes_ns[$], int gap_cycles, int lead_cycles);
-  int seen_before;
-  int waited;
-  seen_before = env.tmon.jump_cycle.size();
+  abt_step_writer writer;
+  writer = writer_of(env);
   foreach (sizes_ns[i]) env.r2e.hold.announce_forward(abt_ns(sizes_ns[i]));
   cycles(lead_cycles);
   foreach (sizes_ns[i]) begin
+    if (i > 0) cycles(gap_cycles);
     abt_log::note($sformatf("forward step of %0d ns", sizes_ns[i]));
-    env.step_time(abt_ns(sizes_ns[i]));
-    if (i + 1 < sizes_ns.size()) cycles(gap_cycles);
+    writer.step(sizes_ns[i], 0, 0);
   end
-  waited = 0;
-  while (env.tmon.jump_cycle.size() < seen_before + sizes_ns.size() && waited < 1000) begin
-    cycles(1);
-    waited++;
-  end
-  abt_log::check(env.tmon.jump_cycle.size() == seen_before + sizes_ns.size(), "forward steps seen at time_o",
-                 $sformatf("%0d", seen_before + sizes_ns.size()), $sformatf("%0d", env.tmon.jump_cycle.size()));
+  writer.wait_free();
   steps_written += sizes_ns.size();
+  writer.wait_shown(env.tmon.backward_steps + steps_written);
 endtask
 
 task abt_tests::check_steps_seen(abt_block_env env);
   abt_log::figure("forward_steps_seen", $sformatf("%0d", env.tmon.jump_cycle.size()));
   abt_log::check(env.tmon.jump_cycle.size() == steps_written, "forward steps seen at time_o",
                  $sformatf("%0d", steps_written), $sformatf("%0d", env.tmon.jump_cycle.size()));
+  writer_of(env).report();
 endtask
 
 // Thirteen forward steps of one to 1,907 wheel turns with held frames arriving throughout:
-// single steps, a pair and a run of three back to back, and a turn plus one slot
+// single steps, a pair and a run of three each written as soon as STEP_PENDING clears, and
+// a turn plus one slot
 task abt_tests::test_steps_forward_many();
   abt_block_env env;
   abt_held_sender sender;
@@ -100,41 +97,8 @@ task abt_tests::test_steps_forward_many();
   final_checks();
 endtask
 
-// Three runs of a step of exactly one turn and nine of 1.5 turns, 36, 316 and 616 cycles
-// apart. The walk after the first step holds frames judged before the run in admission
-// while the other nine come, which is the case that aliased a 3-bit step count.
-task abt_tests::test_steps_epoch_alias();
-  abt_block_env env;
-  abt_held_sender sender;
-  longint run[$];
-  env = envs[0];
-  bring_up();
-  add_streams(4, 0, 1, 7);
-  prime_ports();
-  env.r2e.step_checks = 1;
-
-  sender = new(this, 20_000, 250_000, 150, 400);
-  fork
-    sender.run();
-  join_none
-  wait_ns(120_000);
-  for (int round = 0; round < 3; round++) begin
-    run = {TurnNs};
-    for (int i = 0; i < 9; i++) run.push_back(TurnNs + TurnNs / 2);
-    forward_steps(env, run, round == 0 ? 20 : 300 * round, 400);
-    wait_ns(120_000);
-  end
-  sender.running = 0;
-  wait_sources();
-
-  drain(600_000);
-  abt_log::figure("held_frames_offered", $sformatf("%0d", sender.sent));
-  check_steps_seen(env);
-  env.r2e.report_release(0);
-  final_checks();
-endtask
-
-// Pairs of forward steps of a turn or more, 1 to 20 us apart, with frames judged between
+// Pairs of forward steps of a turn or more, the second written 1 to 20 us after the first,
+// so that it waits in tbase while hold takes the first up, with frames judged between
 task abt_tests::test_steps_close_pair();
   abt_block_env env;
   abt_held_sender sender;
@@ -237,7 +201,7 @@ endtask
 task abt_tests::local_forward_step(abt_block_env env, longint size_ns);
   env.r2e.hold.announce_forward(abt_ns(size_ns));
   cycles(400);
-  env.step_time(abt_ns(size_ns));
+  writer_of(env).step(size_ns, 1, 0);
   receiver_steps += abt_ns(size_ns);
   steps_written++;
   cycles(400);
@@ -252,16 +216,18 @@ endtask
 // As backward_step, of any size
 task abt_tests::step_back(abt_block_env env, longint size_ns);
   cycles(800);
-  env.step_time(-abt_ns(size_ns));
+  writer_of(env).step(-size_ns);
   receiver_steps -= abt_ns(size_ns);
   cycles(800);
 endtask
 
 // Writes a step so that it shows at time_o in cycle visible. The last word commits it, and
-// latency is the number of cycles from the start of that write to the step.
+// latency is the number of cycles from the start of that write to the step. Hold and egate
+// are idle here, so the step does not wait.
 task abt_tests::step_landing(abt_block_env env, abt_tb_time_t size, longint unsigned visible, int latency,
                              output longint unsigned write_start);
   env.wait_tbase_idle();
+  writer_of(env).wait_free();
   env.tmon.expect_step = size;
   env.apb.write(RegTbaseStepFrac, {16'h0, size[15:0]});
   env.apb.write(RegTbaseStepFrac + 4, size[47:16]);

@@ -54,6 +54,7 @@ class abt_time_driver;
   longint drift_min_ns;
   longint drift_max_ns;
   int burst_most = 4;
+  longint unsigned pending_reads_seen;
 
   bit staged_known[string];
   bit [31:0] staged_low[string];
@@ -61,10 +62,10 @@ class abt_time_driver;
   int forward_base;
   int unsigned backward_base;
   int unsigned backward_written;
-  int unsigned closest_writes;
+  int unsigned written_after_wait;
   int unsigned trims;
   int unsigned slews;
-  int unsigned sub_turn_in_sweep;
+  int unsigned sub_turn_after_turn_step;
   int records_most;
   int unsigned forward_with_two_records;
 
@@ -79,13 +80,12 @@ class abt_time_driver;
   endfunction
 
   task wait_shown();
-    int waited;
-    waited = 0;
+    longint unsigned began;
+    began = tests.ctl.cb.cycle;
     while ((env.tmon.jump_cycle.size() < forward_base + forward_sizes.size() ||
-            env.tmon.backward_steps < backward_base + backward_written) && waited < 400) begin
+            env.tmon.backward_steps < backward_base + backward_written) &&
+           tests.ctl.cb.cycle - began < 4 * StepWaitMostCycles)
       tests.cycles(1);
-      waited++;
-    end
     abt_log::check(env.tmon.jump_cycle.size() == forward_base + forward_sizes.size() &&
                    env.tmon.backward_steps == backward_base + backward_written,
                    $sformatf("%s steps seen at time_o", env.name),
@@ -95,16 +95,26 @@ class abt_time_driver;
   endtask
 
   // The staging registers keep their words, so a step of the size before needs only the
-  // committing write. Such steps land three cycles apart, the closest that APB allows.
+  // committing write, which then follows the read that saw STEP_PENDING clear directly
   task write_step(abt_block_env target, longint size_ns);
     abt_tb_time_t size;
+    abt_step_writer writer;
     bit known;
+    bit refused;
     size = abt_ns(size_ns);
+    writer = tests.writer_of(target);
     known = staged_known.exists(target.name);
     if (!known) target.apb.write(RegTbaseStepFrac, {16'h0, size[15:0]});
     if (!known || staged_low[target.name] != size[47:16]) target.apb.write(RegTbaseStepNsLo, size[47:16]);
-    else if (target == env) closest_writes++;
-    target.apb.write(RegTbaseStepNsHi, size[79:48]);
+    writer.wait_free();
+    if (target == env && writer.pending_reads > pending_reads_seen) written_after_wait++;
+    if (target == env) pending_reads_seen = writer.pending_reads;
+    target.tmon.expect_step = size;
+    writer.commit_word(RegTbaseStepFrac, size[79:48], refused, 1);
+    writer.written++;
+    writer.awaiting = 1;
+    abt_log::check(!refused, $sformatf("%s step of %0d ns written with STEP_PENDING clear", target.name, size_ns),
+                   "accepted", "pslverr");
     staged_known[target.name] = 1;
     staged_low[target.name] = size[47:16];
   endtask
@@ -130,13 +140,13 @@ class abt_time_driver;
     note_records();
     if (env.r2e.hold.records.size() == 2) forward_with_two_records++;
     abt_log::note($sformatf("%s forward step of %0d ns%s", env.name, size_ns, alone ? " alone" : ""));
-    // the far end takes a common step in the same cycle
+    // The far end takes a common step as soon as this end has committed it. This end may
+    // wait for its hold, while the far end holds nothing and applies it at once.
+    write_step(env, size_ns);
     if (partner != null && !alone) begin
-      fork
-        write_step(env, size_ns);
-        write_step(partner, size_ns);
-      join
-    end else write_step(env, size_ns);
+      tests.writer_of(env).wait_free();
+      write_step(partner, size_ns);
+    end
     forward_sizes.push_back(size_ns);
     tests.steps_written++;
     if (alone) move_alone(size_ns);
@@ -178,7 +188,6 @@ class abt_time_driver;
     note_records();
     wait_shown();
     abt_log::note($sformatf("%s backward step of %0d ns", env.name, size_ns));
-    env.tmon.expect_step = abt_ns(-size_ns);
     write_step(env, -size_ns);
     backward_written++;
     move_alone(-size_ns);
@@ -190,7 +199,8 @@ class abt_time_driver;
     return 100_000;
   endfunction
 
-  // Cycles between step writes, from none (the next write follows at once) to 12,000
+  // Cycles between step writes, from none (the next write follows as soon as STEP_PENDING
+  // reads clear) to 12,000
   function int spacing();
     case (rng.below(6))
       0, 1: return 0;
@@ -289,8 +299,8 @@ class abt_time_driver;
     return TurnNs * longint'(rng.range(300, 950)) / 1000;
   endfunction
 
-  // Forward steps of 0.3 to 0.95 turns in quick succession, or the same during the sweep
-  // after a step of 1.2 to 3 turns
+  // Forward steps of 0.3 to 0.95 turns in quick succession, or the same just after a step of
+  // 1.2 to 3 turns, so that the first of them waits in tbase for its sweep
   task sub_turn_episode(bit after_turn_step);
     longint sizes[$];
     int gaps[$];
@@ -306,12 +316,12 @@ class abt_time_driver;
     for (int i = 0; i < count; i++) begin
       sizes.push_back(rng.below(3) == 0 && sizes.size() > 0 && sizes[$] < TurnNs ? sizes[$] : sub_turn());
       alone.push_back(0);
-      // a sweep of the whole wheel takes about 6,150 cycles
+      // a sweep of the whole wheel takes about 6,150 cycles, so most of these come during it
       if (after_turn_step && i == 0) gaps.push_back(rng.range(200, 2_500));
       else if (rng.below(3) == 0) gaps.push_back(0);
       else gaps.push_back(rng.range(1, after_turn_step ? 1_500 : 3_000));
     end
-    if (after_turn_step) sub_turn_in_sweep += count;
+    if (after_turn_step) sub_turn_after_turn_step += count;
     forward_burst(sizes, gaps, alone);
   endtask
 
@@ -332,8 +342,8 @@ class abt_time_driver;
   function void report();
     abt_log::figure($sformatf("%s.forward_steps_written", env.name), $sformatf("%0d", forward_sizes.size()));
     abt_log::figure($sformatf("%s.backward_steps_written", env.name), $sformatf("%0d", backward_written));
-    abt_log::figure($sformatf("%s.steps_three_cycles_apart", env.name), $sformatf("%0d", closest_writes));
-    abt_log::figure($sformatf("%s.sub_turn_steps_in_sweep", env.name), $sformatf("%0d", sub_turn_in_sweep));
+    abt_log::figure($sformatf("%s.steps_written_after_a_wait", env.name), $sformatf("%0d", written_after_wait));
+    abt_log::figure($sformatf("%s.sub_turn_steps_after_turn_step", env.name), $sformatf("%0d", sub_turn_after_turn_step));
     abt_log::figure($sformatf("%s.trims_and_slews", env.name), $sformatf("%0d and %0d", trims, slews));
     abt_log::figure($sformatf("%s.records_live_most", env.name), $sformatf("%0d", records_most));
     abt_log::figure($sformatf("%s.forward_steps_with_two_records", env.name), $sformatf("%0d", forward_with_two_records));
@@ -341,9 +351,10 @@ class abt_time_driver;
   endfunction
 endclass
 
-// Bursts of forward steps of 1 to 100 us down to three cycles apart, backward steps of this
-// block alone that leave up to two offset records live, and trim and slew changes, with held
-// frames of four streams arriving throughout
+// Bursts of forward steps of 1 to 100 us, each written as soon as the one before has left
+// STEP_PENDING or after a random gap, backward steps of this block alone that leave up to
+// two offset records live, and trim and slew changes, with held frames of four streams
+// arriving throughout
 task abt_tests::test_steps_random();
   abt_block_env env;
   abt_pausing_sender sender;
@@ -375,14 +386,15 @@ task abt_tests::test_steps_random();
   driver.report();
   driver.check_sizes();
   abt_log::check(driver.records_most >= 2, "offset records live at once", "2", $sformatf("%0d", driver.records_most));
-  abt_log::check(driver.closest_writes > 0, "steps three cycles apart", "at least one", "none");
+  abt_log::check(driver.written_after_wait > 0, "steps written just as STEP_PENDING cleared", "at least one", "none");
   check_steps_seen(env);
   env.r2e.report_release(0);
   final_checks();
 endtask
 
-// Forward steps of 0.3 to 0.95 turns in quick succession, on their own and during the sweep
-// after a step of a turn or more, with backward steps between the episodes
+// Forward steps of 0.3 to 0.95 turns in quick succession, on their own and just after a step
+// of a turn or more, each waiting in tbase until hold has taken the one before up, with
+// backward steps between the episodes
 task abt_tests::test_steps_sub_turn();
   abt_block_env env;
   abt_pausing_sender sender;
