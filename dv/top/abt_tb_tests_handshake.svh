@@ -2,9 +2,9 @@
 
 localparam int StatusStepPending = 2;
 
-// Longest wait of a written step or load before it shows at time_o, with egate taking
-// released frames: a sweep of the whole wheel, its queue and its drain
-localparam longint StepWaitMostCycles = 10_000;
+// Longest wait of a written step or load, as the interface states it for egate taking every
+// released frame and LATE_TOLERANCE at its reset value
+localparam longint StepWaitMostCycles = 13_500;
 
 // Cycles from the committing write to time_o for a step that does not wait
 localparam longint StepLatencyMostCycles = 16;
@@ -244,10 +244,10 @@ task abt_tests::pause_arrivals(abt_pausing_sender sender);
   cycles(800);
 endtask
 
-// A step or load, then a second committing write in the next APB transfer. With busy set a
-// turn step has just landed, so the first waits for hold's sweep and the second must be
-// refused and change nothing. Arrivals pause around the pair, so the model never needs to
-// know of a command that may not be applied.
+// A step or load, then a second committing write in the next APB transfer, which must be
+// refused and change nothing. With busy set a turn step has just landed, so the first
+// waits for hold's sweep. Arrivals pause around the pair, so the model never needs to know
+// of a command that may not be applied.
 task abt_tests::refused_pair(abt_step_writer writer, abt_pausing_sender sender, bit first_load, bit second_load,
                              bit busy, output bit refused);
   abt_block_env env;
@@ -298,11 +298,9 @@ task abt_tests::refused_pair(abt_step_writer writer, abt_pausing_sender sender, 
   abt_log::check(!first_refused, "first committing write of the pair", "accepted", "pslverr");
   abt_log::check(writer.strobe_cycle == first_strobe + 3, "committing writes of the pair", "3 cycles apart",
                  $sformatf("%0d cycles apart", writer.strobe_cycle - first_strobe));
-  if (busy) begin
-    abt_log::check(refused, $sformatf("second %s write while the first waits", second_load ? "load" : "step"),
-                   "pslverr", "accepted");
-    abt_log::check(pending, "STATUS.STEP_PENDING after the pair", "1", "0");
-  end
+  abt_log::check(refused, $sformatf("second %s write in the transfer after a %s", second_load ? "load" : "step",
+                                    first_load ? "load" : "step"), "pslverr", "accepted");
+  if (busy) abt_log::check(pending, "STATUS.STEP_PENDING after the pair", "1", "0");
   writer.written += 1 + int'(!refused);
   writer.strobe_cycle = first_strobe;
   writer.wait_landed(seen_before);
@@ -337,8 +335,7 @@ task abt_tests::refused_pair(abt_step_writer writer, abt_pausing_sender sender, 
 endtask
 
 // Pairs of committing writes in adjacent APB transfers, step and load in every order, with
-// frames held. After a turn step the first waits and the second is refused. From an idle
-// block the outcome is reported.
+// frames held, after a turn step and from an idle block
 task abt_tests::test_steps_refused();
   abt_block_env env;
   abt_pausing_sender sender;
@@ -721,9 +718,12 @@ task abt_tests::test_steps_ahead_of_loader();
   final_checks();
 endtask
 
-// A load 2 ms ahead while 60-byte held frames arrive at line rate through the sweep, two
-// thirds due 5 us after arrival and the rest 150 us after. A frame admitted after the load
-// must not reach egate before it is due, where it would hold up due frames of its class.
+// A load 2 ms ahead while 60-byte held frames arrive at line rate from 10 us before it to
+// 30 us after it, five in six due 5 us after arrival and the rest 150 us after. A frame
+// admitted during the sweep must not reach egate before it is due, where it would hold up
+// due frames of its class. Line rate stops 30 us after the load because the radio's 60-byte
+// frames come at 90% of what m_eth takes, and the backlog of frames due at the load must
+// drain before the normal release bound applies again.
 task abt_tests::test_steps_load_sweep();
   abt_block_env env;
   abt_held_sender sender;
@@ -746,7 +746,7 @@ task abt_tests::test_steps_load_sweep();
   fork
     sender.run();
   join_none
-  wait_ns(300_000);
+  wait_ns(150_000);
   sender.running = 0;
   wait_sources();
 
@@ -759,7 +759,7 @@ task abt_tests::test_steps_load_sweep();
       longint hold_ns;
       abt_tb_time_t release_sched;
       while (env.radio_source.queue.num() > 1) cycles(1);
-      hold_ns = rng.below(3) == 0 ? 150_000 : 5_000;
+      hold_ns = rng.below(6) == 0 ? 150_000 : 5_000;
       release_sched = env.tmon.sched(sender_time()) + abt_ns(hold_ns);
       f = radio_for_stream(int'(line_sent % 4), 60, hold_ns);
       watch.expect_frame(f, release_sched);
@@ -767,12 +767,11 @@ task abt_tests::test_steps_load_sweep();
       line_sent++;
     end
   join_none
-  wait_ns(100_000);
+  wait_ns(10_000);
 
   begin
     int seen_before;
     env.r2e.hold.announce_forward(abt_ns(2_000_000));
-    cycles(400);
     seen_before = writer.seen();
     writer.load(env.tmon.now + abt_ns(2_000_000), 0, 0);
     steps_written++;
@@ -784,15 +783,23 @@ task abt_tests::test_steps_load_sweep();
     end
     writer.wait_landed(seen_before);
   end
-  wait_ns(200_000);
+  wait_ns(30_000);
   running = 0;
+  wait_sources();
+
+  sender = new(this, 20_000, 250_000, 300, 900);
+  fork
+    sender.run();
+  join_none
+  wait_ns(200_000);
+  sender.running = 0;
   wait_sources();
 
   drain(600_000);
   abt_log::figure("line_rate_frames_offered", $sformatf("%0d", line_sent));
   abt_log::figure("frames_checked_after_the_load", $sformatf("%0d", watch.checked));
   abt_log::figure("most_cycles_late_after_the_load", $sformatf("%0d (limit %0d)", watch.late_most, watch.limit_cycles));
-  abt_log::check(watch.checked > 1_000, "frames released after the load and checked", "over 1,000",
+  abt_log::check(watch.checked > 300, "line-rate frames released after the load and checked", "over 300",
                  $sformatf("%0d", watch.checked));
   check_steps_seen(env);
   check_no_buffer(env, "after drain");
