@@ -218,6 +218,39 @@ class abt_release_watch;
   endtask
 endclass
 
+// 60-byte held frames of streams 0 to 3 at line rate until stopped, five in six due 5 us
+// after they are made and the rest 150 us after. The source queue is kept short, so that
+// every frame is stamped just before it is sent.
+class abt_line_sender;
+  abt_tests tests;
+  abt_release_watch watch;
+  bit running;
+  int unsigned sent;
+
+  function new(abt_tests tests, abt_release_watch watch);
+    this.tests = tests;
+    this.watch = watch;
+  endfunction
+
+  task run();
+    abt_block_env env;
+    env = tests.envs[0];
+    running = 1;
+    while (running) begin
+      abt_frame f;
+      longint hold_ns;
+      abt_tb_time_t release_sched;
+      while (env.radio_source.queue.num() > 1) tests.cycles(1);
+      hold_ns = tests.rng.below(6) == 0 ? 150_000 : 5_000;
+      release_sched = env.tmon.sched(tests.sender_time()) + abt_ns(hold_ns);
+      f = tests.radio_for_stream(int'(sent % 4), 60, hold_ns);
+      watch.expect_frame(f, release_sched);
+      tests.send_radio(f);
+      sent++;
+    end
+  endtask
+endclass
+
 // Every test that calls this stays within the quotas, so a no-buffer drop is a frame lost
 // to a stall downstream
 task abt_tests::check_no_buffer(abt_block_env env, string when);
@@ -729,8 +762,7 @@ task abt_tests::test_steps_load_sweep();
   abt_held_sender sender;
   abt_step_writer writer;
   abt_release_watch watch;
-  bit running;
-  int unsigned line_sent;
+  abt_line_sender line;
   env = envs[0];
   bring_up();
   add_streams(4, 0, 1, 7);
@@ -750,22 +782,9 @@ task abt_tests::test_steps_load_sweep();
   sender.running = 0;
   wait_sources();
 
-  // The source queue is kept short, so that every frame is stamped just before it is sent
-  running = 1;
-  line_sent = 0;
+  line = new(this, watch);
   fork
-    while (running) begin
-      abt_frame f;
-      longint hold_ns;
-      abt_tb_time_t release_sched;
-      while (env.radio_source.queue.num() > 1) cycles(1);
-      hold_ns = rng.below(6) == 0 ? 150_000 : 5_000;
-      release_sched = env.tmon.sched(sender_time()) + abt_ns(hold_ns);
-      f = radio_for_stream(int'(line_sent % 4), 60, hold_ns);
-      watch.expect_frame(f, release_sched);
-      send_radio(f);
-      line_sent++;
-    end
+    line.run();
   join_none
   wait_ns(10_000);
 
@@ -784,7 +803,7 @@ task abt_tests::test_steps_load_sweep();
     writer.wait_landed(seen_before);
   end
   wait_ns(30_000);
-  running = 0;
+  line.running = 0;
   wait_sources();
 
   sender = new(this, 20_000, 250_000, 300, 900);
@@ -796,7 +815,7 @@ task abt_tests::test_steps_load_sweep();
   wait_sources();
 
   drain(600_000);
-  abt_log::figure("line_rate_frames_offered", $sformatf("%0d", line_sent));
+  abt_log::figure("line_rate_frames_offered", $sformatf("%0d", line.sent));
   abt_log::figure("frames_checked_after_the_load", $sformatf("%0d", watch.checked));
   abt_log::figure("most_cycles_late_after_the_load", $sformatf("%0d (limit %0d)", watch.late_most, watch.limit_cycles));
   abt_log::check(watch.checked > 300, "line-rate frames released after the load and checked", "over 300",
