@@ -41,19 +41,25 @@ class abt_step_writer;
     pending = status[StatusStepPending];
   endtask
 
-  // Polls STATUS until no step or load waits. A command written without waiting for its
-  // landing has been committed once STEP_PENDING reads clear, so its wait ends here.
+  // Polls STATUS until no step or load waits. When the last command was written without
+  // waiting for it to land and is seen pending here, its wait ends with the first clear read.
   task wait_free();
     bit pending;
+    bit was_pending;
     longint unsigned began;
     began = tests.ctl.cb.cycle;
+    was_pending = 0;
     do begin
       read_pending(pending);
-      if (pending) pending_reads++;
+      if (pending) begin
+        pending_reads++;
+        was_pending = 1;
+      end
     end while (pending && tests.ctl.cb.cycle - began < 4 * StepWaitMostCycles);
     abt_log::check(!pending, $sformatf("%s STATUS.STEP_PENDING", env.name),
                    $sformatf("clear within %0d cycles", 4 * StepWaitMostCycles), "still set");
-    if (awaiting) note_wait(longint'(tests.ctl.cb.cycle - strobe_cycle));
+    if (awaiting && was_pending) note_wait(longint'(tests.ctl.cb.cycle - strobe_cycle));
+    awaiting = 0;
   endtask
 
   function void note_wait(longint wait_cycles);
