@@ -1,6 +1,6 @@
 // Steps and loads that wait in tbase for hold and egate
 
-localparam int StatusStepPending = 2;
+localparam int StepPendingBit = 2;
 
 // Longest wait of a written step or load, as the interface states it for egate taking every
 // released frame and LATE_TOLERANCE at its reset value
@@ -38,7 +38,7 @@ class abt_step_writer;
   task read_pending(output bit pending);
     bit [31:0] status;
     env.apb.read(RegStatus, status);
-    pending = status[StatusStepPending];
+    pending = status[StepPendingBit];
   endtask
 
   // Polls STATUS until no step or load waits. When the last command was written without
