@@ -56,7 +56,8 @@ The bus-functional models are:
    * - MAC sink
      - Drives ``m_eth_tready`` at the same pacing, with optional random
        stalls, and treats a beat with tlast and the abort flag as a
-       discarded frame.
+       discarded frame. ``tready`` rises for the first clock edge at or
+       after the instant the wire is free.
    * - Modem
      - Delays each frame uniformly over 20 to 250 us, which reorders them.
        It can gather frames into bursts, duplicate, truncate and flag them,
@@ -64,8 +65,16 @@ The bus-functional models are:
    * - Time source
      - Writes the increment, trim, slew, load and step registers through
        APB and waits for STATUS.TBASE_BUSY to clear between commands.
+       Before a step or load it waits for STATUS.STEP_PENDING to clear.
+       A step or load whose last word ends with ``pslverr`` is reported
+       to the test as refused and changes nothing in the model.
    * - APB master
      - Three-cycle transfers, waits for ``pready``, reports ``pslverr``.
+
+Both MAC models keep the wire as a schedule in picoseconds rather than in
+clock edges. A frame that waits for the wire starts on it at the instant
+the previous one ends, so frames back to back lose no part of a clock and
+the average rate is exactly 10 Gb/s (a 60-byte frame every 24.19 cycles).
 
 Monitors on all four streams rebuild frames from the beats that were
 transferred and check the AXI4-Stream rules (stable beats until the
@@ -74,6 +83,16 @@ follows ``time_o`` every cycle and keeps schedule time as local time plus
 the sum of the backward steps it has seen. It also adds up every forward
 move of schedule time, loads included, in a 112-bit count that never
 wraps.
+
+A written step or load waits in tbase until hold and egate are ready, so
+the model never takes the write as the instant it is applied. The time
+monitor takes that instant from ``time_o``, in the cycle where local time
+jumps, and checks three things. The wait, counted from the cycle in which
+``pready`` ended the last word less the 7 cycles of tbase's own latency,
+must be at most 10,000 cycles. A step must show with the size written
+(within 0.1 ns, for trim and slew). A load must show as the value written
+plus one increment for every cycle it waited. A step too small to see at
+``time_o`` is taken as applied when STATUS.STEP_PENDING reads 0.
 
 Reference model
 ---------------
@@ -115,19 +134,21 @@ every counter is read through APB and compared with the model, and both
 free-cell counts must be 2,048.
 
 Forward steps need two more allowances. A frame that is still on its way
-to hold when a step lands can be judged on either side of it. The tests
-therefore tell the hold model of a forward step about 400 cycles before
-they write it, and a frame that arrives between that notice and the step
-gets the fates of both sides. Where they differ the frame may be sent or
-dropped, and where both sides drop it the counter may be either one. Hold
-may also keep seq_hold low after a step: during the walk after a step that
-leaves the loader about a turn behind (3 cycles a skipped slot, plus 3,000
-cycles for the frames), where a step during a walk adds the slots still to
-be walked, and after a step of a turn or more that comes during a walk, a
-sweep or its queue, or a smaller one during a sweep or its queue (18,000
-cycles, two sweeps with their queues). Once bufm's commit FIFO is full it drops frames as no buffer, so
-a held frame that arrives in such a window may be refused, and its policies
-are judged at both ends of the window.
+to hold when a step lands, or that arrives while the step waits in tbase,
+can be judged on either side of it. The tests therefore tell the hold
+model of a forward step about 400 cycles before they write it, and a frame
+that arrives between that notice and the step gets the fates of both
+sides. Where they differ the frame may be sent or dropped, and where both
+sides drop it the counter may be either one. A notice for a write that
+tbase refuses is withdrawn. Hold may also keep a frame in admission after
+a step, and judge it later. During the walk after a step under a turn, a
+frame a turn or more ahead of the loader waits for the walk (3 cycles a
+skipped slot, plus 3,000 cycles for the frames). After a larger step a
+frame waits only if it can lie beyond a turn of the sweep's restart slot.
+Such a frame's policies are judged at both ends of its wait. There is no
+allowance for no-buffer drops around steps. A frame refused as no buffer
+while its class is within its quota fails the test, because bufm never
+drops a frame for want of room between units.
 
 Tests
 -----
@@ -619,8 +640,10 @@ Each end has a gate model that follows the Qbv registers from the APB
 writes it sees (entries of the admin bank, list length, cycle time, base
 time, ENABLE and CHANGE) and local time from ``time_o``. It computes the
 switch instant from the specification (the first cycle start of the new
-list at or after both the base time and T + 4,096 ns) and keeps, for every
-stretch of local time between steps, which list was in force. Every frame
+list at or after both the base time and T + 8,192 ns), computes it again
+for an entry write to the pending list as for a new request, and keeps,
+for every stretch of local time between steps, which list was in force.
+Every frame
 on ``m_eth`` must start with its class's gate open and leave the wire
 ((L + 24) x 0.8 ns after its first beat, at the pace of the MAC model)
 before the gate closes, under whichever list runs at each instant. Until
@@ -639,17 +662,16 @@ frames that touch one. These are the only allowances it makes:
    * - APB write of CHANGE
      - None. The strobe is in the cycle in which ``pready`` is high, and T
        is local time in the clock after it.
-   * - switch less than a frame after its request
-     - A frame chosen up to 5 clocks after the change request, or after an
-       entry write to the pending list, is not judged against the new
-       list, and the 4,096 ns margin is shorter than the longest frame.
-       Such a frame starts within 5 clocks and 288 ns of the write, and it
-       is skipped if it is on the wire at the switch. The gates tests
-       added with gates_request_sweep skip none. They judge every frame
-       that cannot have been requested by the strobe (a held frame before
-       S less hold's 128 ns lead, another frame before its last beat
-       entered, or before an instant the test saw on ``m_eth``), and
-       check one that may have been chosen earlier against the old list.
+   * - frame chosen before a change request
+     - None. A frame chosen up to 5 clocks after the change request, or
+       after an entry write to the pending list, is not judged against
+       the new list, but the 8,192 ns margin is longer than the longest
+       frame, so it must leave the wire before the switch. The gates
+       tests added with gates_request_sweep find every frame that may
+       have been chosen by the strobe (a held frame from S less hold's
+       128 ns lead, another frame from its last beat, or from an instant
+       the test saw on ``m_eth``) and fail it if it is still on the wire
+       at the switch.
    * - APB write of ENABLE
      - It acts in the clock after the strobe. Frames on the wire then, and
        frames that start within 288 ns after it, may have been committed
@@ -669,8 +691,7 @@ frames that touch one. These are the only allowances it makes:
      - After a stall of the MAC model (random or disabled ``tready``)
        within 4,096 clocks, a frame may end past the close. Only its start
        is checked then.
-   * - entry shorter than 6 clocks, or an entry write too late for a
-       pending switch's run table
+   * - entry shorter than 6 clocks
      - The list is not checked while it is in force.
 
 ``wait_gate_switch`` polls QBV_STATUS and requires CHANGE_PENDING to fall

@@ -83,6 +83,17 @@ class abt_time_monitor;
   int unsigned forward_steps;
   longint unsigned cycle;
 
+  // accepted step or load writes and their wait in tbase
+  bit write_pending;
+  bit write_is_load;
+  bit write_forward;
+  abt_tb_time_t write_value;
+  longint unsigned write_cycle;
+  longint wait_limit_cycles = StepWaitLimitCycles;
+  longint max_wait_cycles;
+  int unsigned writes_applied;
+  int unsigned writes_unseen;
+
   function new(string name, virtual abt_ctl_if ctl);
     this.name = name;
     this.ctl = ctl;
@@ -90,6 +101,69 @@ class abt_time_monitor;
 
   function void note_load();
     expect_load = 1;
+  endfunction
+
+  // A step or load write that tbase took in the cycle the write completed
+  function void write_accepted(bit is_load, abt_tb_time_t value, longint unsigned at_cycle);
+    // A step too small to show at time_o may have been applied unseen, so only a larger
+    // one still missing tells that tbase took a second write while one was pending
+    if (write_pending && !write_is_load &&
+        abt_time_diff(write_value, 0) inside {[-8 * longint'(increment) : 8 * longint'(increment)]})
+      write_cleared(at_cycle);
+    if (write_pending)
+      abt_log::error($sformatf("%s %s write", name, is_load ? "load" : "step"), "refused while one is pending",
+                     "accepted");
+    write_pending = 1;
+    write_is_load = is_load;
+    write_value = value;
+    write_cycle = at_cycle;
+    write_forward = !is_load && !value[79];
+    if (is_load) expect_load = 1;
+    else expect_step = value;
+  endfunction
+
+  // The write shows at time_o in this cycle
+  function void write_applied(abt_tb_time_t from, abt_tb_time_t to);
+    longint wait_cycles;
+    wait_cycles = longint'(cycle - write_cycle) - StepLatencyCycles;
+    if (wait_cycles > max_wait_cycles) max_wait_cycles = wait_cycles;
+    abt_log::check(wait_cycles <= wait_limit_cycles, $sformatf("%s %s wait in tbase", name, write_is_load ? "load" : "step"),
+                   $sformatf("at most %0d cycles", wait_limit_cycles), $sformatf("%0d cycles", wait_cycles));
+    // A load is applied as its value plus the time it waited. Without a wait it shows as
+    // the value plus one increment.
+    if (write_is_load) begin
+      abt_tb_time_t expected;
+      expected = write_value + abt_tb_time_t'(wait_cycles + 1) * increment;
+      abt_log::check(abt_time_diff(to, expected) >= -StepSlackCycles * longint'(increment) &&
+                     abt_time_diff(to, expected) <= StepSlackCycles * longint'(increment),
+                     $sformatf("%s load applied after a wait of %0d cycles", name, wait_cycles),
+                     $sformatf("time_o %s", abt_time_str(expected)), abt_time_str(to));
+    end else begin
+      abt_log::check(abt_time_diff(to - from - increment, write_value) >= -StepSlackUnits &&
+                     abt_time_diff(to - from - increment, write_value) <= StepSlackUnits,
+                     $sformatf("%s step at time_o", name), abt_time_str(write_value),
+                     abt_time_str(to - from - increment));
+    end
+    write_pending = 0;
+    writes_applied++;
+  endfunction
+
+  // STATUS.STEP_PENDING read 0 before time_o showed the write, which happens only for a
+  // step too small to tell from the increment
+  function void write_cleared(longint unsigned at_cycle);
+    if (!write_pending) return;
+    if (longint'(at_cycle - write_cycle) - StepLatencyCycles > max_wait_cycles)
+      max_wait_cycles = longint'(at_cycle - write_cycle) - StepLatencyCycles;
+    write_pending = 0;
+    writes_unseen++;
+  endfunction
+
+  function void report();
+    if (writes_applied + writes_unseen == 0) return;
+    abt_log::figure($sformatf("%s.step_writes_applied", name), $sformatf("%0d (%0d too small to see at time_o)",
+                                                                         writes_applied + writes_unseen, writes_unseen));
+    abt_log::figure($sformatf("%s.max_step_wait_cycles", name), $sformatf("%0d (limit %0d)", max_wait_cycles,
+                                                                          wait_limit_cycles));
   endfunction
 
   function abt_tb_time_t sched(abt_tb_time_t local_time);
@@ -111,6 +185,9 @@ class abt_time_monitor;
       if (ctl.cb.rst_n !== 1'b1) begin
         running = 0;
         sched_offset = 0;
+        write_pending = 0;
+        expect_step = 0;
+        expect_load = 0;
         jump_cycle = {};
         jump_from = {};
         jump_to = {};
@@ -121,6 +198,9 @@ class abt_time_monitor;
         bit signed [79:0] delta;
         delta = signed'(now - previous);
         // A load is a step of (load value - local time); only backward changes move the offset
+        if (delta < 0 || delta > signed'(80'(increment) * 4)) begin
+          if (write_pending) write_applied(previous, now);
+        end
         if (delta < 0) begin
           // the time source knows the exact size of a step; time_o alone is off by any trim
           if (!expect_load && signed'(expect_step) < 0) sched_offset += -expect_step;
@@ -211,9 +291,9 @@ class abt_stream_source;
     length = f.len();
     beats = (length + 7) / 8;
     step_ps = ps_per_byte();
+    // Frames back to back start exactly when the wire is free, between clock edges if need be
     start_ps = $time > wire_free_ps ? $time : wire_free_ps;
     wait_until(start_ps);
-    start_ps = $time;
 
     for (int n = 0; n < beats; n++) begin
       bit [DataW-1:0] data;
@@ -412,6 +492,7 @@ class abt_stream_sink;
   longint unsigned wire_free_ps;
   int unsigned frame_bytes;
   bit ready;
+  bit offered;
   int unsigned stall_left;
   abt_rng rng;
 
@@ -425,46 +506,59 @@ class abt_stream_sink;
     return rate_mbps == 0 ? 0 : 64'd8_000_000 / rate_mbps;
   endfunction
 
+  // Wire time of a byte count, rounded up to a picosecond
+  function longint unsigned wire_ps(int unsigned bytes);
+    if (rate_mbps == 0) return 0;
+    return (longint'(bytes) * 64'd8_000_000 + rate_mbps - 1) / rate_mbps;
+  endfunction
+
   // Idle wire and ready: a frame offered now starts at once
   function bit idle_now();
     return !in_frame && $time >= wire_free_ps && stall_left == 0 && enabled;
   endfunction
 
+  // The wire is kept as a schedule in picoseconds rather than in clock edges. A frame that
+  // was already waiting when the wire came free starts on the wire at that instant, and
+  // its handshake at the next edge only follows it, so back-to-back frames lose no part
+  // of a cycle and the average rate is exact.
   task run();
     ready = 0;
+    offered = 0;
     vif.sink_cb.tready <= 0;
     forever begin
       bit valid;
       bit last;
       bit [KeepW-1:0] keep;
-      longint unsigned step_ps;
+      longint unsigned next_edge_ps;
 
       @(vif.sink_cb);
       valid = vif.sink_cb.tvalid === 1'b1;
       last = vif.sink_cb.tlast === 1'b1;
       keep = vif.sink_cb.tkeep;
-      step_ps = ps_per_byte();
 
       if (valid && ready) begin
         if (!in_frame) begin
           in_frame = 1;
-          frame_start_ps = $time;
+          frame_start_ps = offered && wire_free_ps + ClockPs > $time ? wire_free_ps : $time;
           frame_bytes = 0;
         end
         frame_bytes += $countones(keep);
         if (last) begin
           in_frame = 0;
-          wire_free_ps = frame_start_ps + longint'(frame_bytes + 24) * step_ps;
+          wire_free_ps = frame_start_ps + wire_ps(frame_bytes + 24);
         end
       end
+      offered = valid && !ready && !in_frame;
 
       if (stall_left > 0) stall_left--;
       else if (stall_per_million != 0 && rng.chance(stall_per_million)) stall_left = rng.range(1, stall_run_max);
 
+      // tready set now is sampled at the next edge, so pace against that edge
+      next_edge_ps = $time + ClockPs;
       if (!enabled || stall_left > 0) ready = 0;
-      else if (step_ps == 0) ready = 1;
-      else if (!in_frame) ready = $time >= wire_free_ps;
-      else ready = $time >= frame_start_ps + longint'(frame_bytes) * step_ps;
+      else if (rate_mbps == 0) ready = 1;
+      else if (!in_frame) ready = next_edge_ps >= wire_free_ps;
+      else ready = next_edge_ps >= frame_start_ps + wire_ps(frame_bytes);
       vif.sink_cb.tready <= ready;
     end
   endtask

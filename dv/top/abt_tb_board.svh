@@ -497,18 +497,7 @@ class abt_r2e_board;
                               abt_time_str(e.ingress + (abt_tb_time_t'(cfg.bridge_delay) << 16)),
                               abt_time_str(e.release_sched), abt_time_str(now), fate.name(),
                               fate == FateSend ? "" : {" ", reason.name()}));
-      // Behind a stalled hold the commit FIFO of bufm can fill, which drops the frame as no buffer
-      if (stall_ns > 0) begin
-        abt_cover::hit("r2e_arrival_in_hold_stall");
-        if (fate == FateSend) begin
-          fate = FateMaybe;
-          reason = DropNoBuffer;
-        end else if (reason != DropNoBuffer && !e.alt_drop_valid) begin
-          fate = FateMaybe;
-          e.alt_drop_valid = 1;
-          e.alt_drop = DropNoBuffer;
-        end
-      end
+      if (stall_ns > 0) abt_cover::hit("r2e_arrival_in_hold_stall");
       if (fate == FateDrop) begin
         counts.exact[reason]++;
         abt_cover::hit({"r2e_drop_", reason.name()});
@@ -535,42 +524,28 @@ class abt_r2e_board;
     quota.take(e.tclass, e.cells);
   endfunction
 
-  // How long hold may keep seq_hold low for a frame arriving now. During the walk after a
-  // step that leaves the loader up to a turn behind, a frame a turn or more ahead of the
-  // loader waits for the walk (3 cycles a slot plus frames). Steps that come while a walk is
-  // under way add to the loader's lag. After a step of a turn or more during a walk, or
-  // after any forward step during a sweep or its queue, frames wait until that queue has
-  // been admitted and the loader has caught up.
+  // How long a frame arriving now may wait in hold's admission before it is judged. Steps
+  // are applied one at a time with the loader caught up, so each is taken on its own. A step
+  // under a turn is walked at 3 cycles a slot, and a frame a turn or more ahead of the
+  // loader waits for the walk. A larger step is swept, and frames judged meanwhile join the
+  // sweep queue, except one beyond a turn of the restart slot, which waits for the sweep.
   function longint hold_stall_ns(abt_expect e);
     longint unsigned stall_end;
-    longint unsigned busy_end;
-    longint unsigned sweep_end;
-    longint unsigned walk_done;
     stall_end = 0;
-    busy_end = 0;
-    sweep_end = 0;
-    walk_done = 0;
     foreach (tmon.jump_cycle[i]) begin
       longint size_ns;
-      longint lag_ns;
       longint unsigned at;
-      longint unsigned walk_end;
+      longint unsigned wait_end;
       at = tmon.jump_cycle[i];
       if (at > e.commit_cycle) break;
       size_ns = abt_time_diff_ns(tmon.jump_to[i], tmon.jump_from[i]);
-      lag_ns = size_ns;
-      if (walk_done > at) lag_ns += longint'(walk_done - at) / 3 * longint'(SlotNs);
-      if (size_ns >= TurnNs && at <= busy_end && at + 2 * sweep_cycles > stall_end) stall_end = at + 2 * sweep_cycles;
-      if (size_ns < TurnNs && at <= sweep_end && at + 2 * sweep_cycles > stall_end) stall_end = at + 2 * sweep_cycles;
-      if (size_ns > TurnNs || lag_ns > TurnNs + longint'(SlotNs)) begin
-        if (at + sweep_cycles > busy_end) busy_end = at + sweep_cycles;
-        if (at + sweep_cycles > sweep_end) sweep_end = at + sweep_cycles;
-      end else walk_done = at + 3 * longint'(lag_ns / SlotNs);
-      if (lag_ns <= TurnNs + longint'(SlotNs) && lag_ns + longint'(cfg.max_hold) >= TurnNs) begin
-        walk_end = at + 3 * longint'(lag_ns / SlotNs) + 3_000;
-        if (walk_end > stall_end) stall_end = walk_end;
-        if (walk_end > busy_end) busy_end = walk_end;
-      end
+      wait_end = 0;
+      if (size_ns <= TurnNs + longint'(SlotNs)) begin
+        if (size_ns + longint'(cfg.max_hold) >= TurnNs) wait_end = at + 3 * longint'(size_ns / SlotNs) + 3_000;
+      end else if (longint'(cfg.max_hold) + longint'(cfg.late_tolerance) + sweep_cycles * longint'(ClockPs) / 1000 +
+                   2 * longint'(SlotNs) >= TurnNs)
+        wait_end = at + 2 * sweep_cycles;
+      if (wait_end > stall_end) stall_end = wait_end;
     end
     return stall_end > e.commit_cycle ? longint'(stall_end - e.commit_cycle) * longint'(ClockPs) / 1000 : 0;
   endfunction
@@ -715,9 +690,10 @@ class abt_r2e_board;
     end
 
     release_ps = f.first_ps - longint'((late_units * 1000) >>> 16);
-    wire_free_ps = prev_len < 0 ? 0 : prev_first_ps + longint'(prev_len + 24) * out_sink.ps_per_byte();
-    // The sink raises tready on the first edge after the wire is free, so allow it one cycle
-    idle = release_ps >= wire_free_ps + ClockPs && release_ps > prev_last_ps + ClockPs &&
+    // The sink's wire schedule starts no later than the first handshake, so this end of the
+    // wire is never early, and tready is high from the first edge at or after it
+    wire_free_ps = prev_len < 0 ? 0 : prev_first_ps + out_sink.wire_ps(prev_len + 24);
+    idle = release_ps >= wire_free_ps && release_ps > prev_last_ps + ClockPs &&
            out_sink.stall_per_million == 0 && out_sink.enabled;
 
     // frames that reach hold less than 2 us before S are not held long enough to be staged in time
@@ -774,9 +750,7 @@ class abt_r2e_board;
     foreach (out_first_cycle[i])
       if (out_first_cycle[i] >= tmon.jump_cycle[step] && out_first_cycle[i] < f.first_cycle) backlog_ps += out_wire_ps[i];
     backlog_cycles = longint'(backlog_ps / ClockPs);
-    // A step during a sweep or its queue starts another sweep after them
     deadline = tmon.jump_cycle[last] + step_release_cycles;
-    if (last > step && tmon.jump_cycle[step] + 2 * sweep_cycles > deadline) deadline = tmon.jump_cycle[step] + 2 * sweep_cycles;
     wait_cycles = longint'(f.first_cycle - tmon.jump_cycle[step]) - backlog_cycles;
     overtaken_released++;
     if (wait_cycles > max_overtaken_wait) max_overtaken_wait = wait_cycles;
@@ -916,7 +890,7 @@ class abt_r2e_board;
     if (gates != null) gates.check_frame(e, f);
     if (step_checks) begin
       out_first_cycle.push_back(f.first_cycle);
-      out_wire_ps.push_back(longint'(f.len() + 24) * out_sink.ps_per_byte());
+      out_wire_ps.push_back(out_sink.wire_ps(f.len() + 24));
     end
     if (e.hold) check_release(e, f);
     prev_first_ps = f.first_ps;

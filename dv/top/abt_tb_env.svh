@@ -21,6 +21,8 @@ class abt_block_env;
   abt_r2e_board r2e;
   abt_gate_model gates;
   int unsigned resets;
+  int unsigned steps_accepted;
+  int unsigned steps_refused;
 
   function new(string name, virtual abt_ctl_if ctl, virtual abt_apb_if apb_if, virtual abt_stream_if s_eth,
                virtual abt_stream_if m_radio, virtual abt_stream_if s_radio, virtual abt_stream_if m_eth,
@@ -177,16 +179,67 @@ class abt_block_env;
     tmon.increment = abt_tb_time_t'(increment >> 16);
   endtask
 
+  // A step or load is written whole, and tbase may refuse the last word while another one
+  // waits. A refused write changes nothing, here or in the block.
+  task write_timed_command(bit is_load, abt_tb_time_t value, output bit accepted);
+    bit [11:0] base;
+    bit [31:0] unused;
+    bit err;
+    base = is_load ? RegTbaseLoadFrac : RegTbaseStepFrac;
+    apb.write(base, {16'h0, value[15:0]});
+    apb.write(base + 4, value[47:16]);
+    apb.access(1, base + 8, value[79:48], unused, err);
+    accepted = !err;
+    if (accepted) begin
+      tmon.write_accepted(is_load, value, ctl.cb.cycle);
+      steps_accepted++;
+    end else begin
+      steps_refused++;
+      if (!is_load && !value[79]) r2e.hold.withdraw_forward();
+    end
+    abt_log::note($sformatf("%s %s of %s %s", name, is_load ? "load" : "step", abt_time_str(value),
+                            accepted ? "accepted" : "refused"));
+  endtask
+
+  task write_step(abt_tb_time_t offset, output bit accepted);
+    write_timed_command(0, offset, accepted);
+  endtask
+
+  task write_load(abt_tb_time_t value, output bit accepted);
+    write_timed_command(1, value, accepted);
+  endtask
+
+  // Polls STATUS until no step or load waits in tbase
+  task wait_step_applied(int unsigned limit_cycles = StepWaitLimitCycles + 1_000);
+    bit [31:0] status;
+    longint unsigned begin_cycle;
+    longint unsigned read_cycle;
+    begin_cycle = ctl.cb.cycle;
+    do apb.read(RegStatus, status);
+    while ((status & StatusStepPending) != 0 && ctl.cb.cycle - begin_cycle < limit_cycles);
+    read_cycle = ctl.cb.cycle;
+    abt_log::check((status & StatusStepPending) == 0, {name, " STATUS.STEP_PENDING"},
+                   $sformatf("0 within %0d cycles", limit_cycles), "still 1");
+    // A committed step shows at time_o some cycles later. One too small to show there is
+    // taken as applied by the time of the read.
+    for (int n = 0; n < 64 && tmon.write_pending; n++) @(ctl.cb);
+    tmon.write_cleared(read_cycle);
+  endtask
+
   task load_time(abt_tb_time_t value);
+    bit accepted;
     wait_tbase_idle();
-    tmon.note_load();
-    write_time(RegTbaseLoadFrac, value);
+    wait_step_applied();
+    write_load(value, accepted);
+    abt_log::check(accepted, {name, " load"}, "accepted", "refused");
   endtask
 
   task step_time(abt_tb_time_t offset);
+    bit accepted;
     wait_tbase_idle();
-    tmon.expect_step = offset;
-    write_time(RegTbaseStepFrac, offset);
+    wait_step_applied();
+    write_step(offset, accepted);
+    abt_log::check(accepted, {name, " step"}, "accepted", "refused");
   endtask
 
   task trim(int signed units);

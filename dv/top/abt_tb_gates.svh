@@ -5,10 +5,9 @@ typedef class abt_r2e_board;
 localparam longint GuardAllowanceNs = 128;
 localparam longint DropSlackNs = 32;
 localparam longint LeadNs = 160;
-localparam longint SwitchMarginNs = 4096;
+localparam longint SwitchMarginNs = 8192;
 localparam int ShortEntryNs = 17;
 localparam int RealignClocks = 85;
-localparam int RequestChoiceClocks = 5;
 localparam longint HoldLeadNs = 128;
 
 
@@ -193,7 +192,6 @@ class abt_gate_model;
   int unsigned pending_length;
   longint unsigned pending_cycle;
   bit [63:0] pending_base;
-  bit late_entry;
   abt_tb_time_t switch_lo;
   abt_tb_time_t switch_hi;
   abt_tb_time_t switch_planned_at;
@@ -256,7 +254,6 @@ class abt_gate_model;
     oper_bank = 0;
     oper = null;
     pending = 0;
-    late_entry = 0;
     switch_started = 0;
     enable_seen = 0;
     enable_changing = 0;
@@ -283,7 +280,7 @@ class abt_gate_model;
     return clocks(1) + (abt_tb_time_t'(LeadNs + GuardAllowanceNs) << 16);
   endfunction
 
-  // First cycle start at or after both the base and T + 4,096 ns
+  // First cycle start at or after both the base and T + 8,192 ns
   function abt_tb_time_t switch_instant(abt_tb_time_t t);
     bit [63:0] earliest;
     bit [63:0] r;
@@ -336,10 +333,12 @@ class abt_gate_model;
   function void entry_write(int index);
     bank_gates[!oper_bank][index] = entry_gates;
     bank_intervals[!oper_bank][index] = entry_interval;
-    // The run table is built again and the switch waits for it. When that cannot end
-    // before the instant, the phase of the new list is not specified, so it goes unchecked.
-    if (pending && abt_time_diff(now + clocks(3 * 4 * 64 + 80), switch_lo) > 0) late_entry = 1;
-    if (pending) switch_planned_at = now;
+    // An entry write to the pending list counts as a new request with the same values, so
+    // the switch moves and the run table is built again well before it
+    if (pending) begin
+      plan_switch(now + clocks(1), now + clocks(1));
+      switch_planned_at = now;
+    end
     if (pending && board != null && enable) board.gate_list_changed(pending_list());
   endfunction
 
@@ -350,7 +349,6 @@ class abt_gate_model;
     pending_length = list_length;
     pending_cycle = cycle_time;
     pending_base = base;
-    late_entry = 0;
     // the strobe is in the cycle pready is high, and egate takes T in the clock after it
     plan_switch(now + clocks(1), now + clocks(1));
     switch_planned_at = now;
@@ -416,7 +414,6 @@ class abt_gate_model;
     end
     if (pending && abt_time_diff(now, switch_hi) >= 0) begin
       list = pending_list();
-      list.inexact |= late_entry;
       oper = list;
       oper_bank = !oper_bank;
       pending = 0;
@@ -527,24 +524,30 @@ class abt_gate_model;
     end
 
     // A frame chosen up to 5 clocks after the change request or the last entry write to the
-    // pending list is not judged against the new list, and the switch margin of 4,096 ns is
-    // shorter than the longest frame, so such a frame may cross the switch
-    foreach (era.segments[i]) begin
-      if (judge_from_request && i > 0 && era.segments[i].is_switch && abt_time_diff(era.segments[i].from, t0) > 0 &&
-          abt_time_diff(era.segments[i].from, t1) < 0 &&
-          abt_time_diff(earliest_request(e), era.segments[i].requested_at) <= 0) begin
+    // pending list is not judged against the new list. The switch comes at least 8,192 ns
+    // after the request, longer than the longest frame, so such a frame must end before it.
+    if (judge_from_request) begin
+      bit chosen_early;
+      abt_tb_time_t switch_at;
+      chosen_early = 0;
+      foreach (era.segments[i]) begin
+        if (!chosen_early && i > 0 && era.segments[i].is_switch && abt_time_diff(era.segments[i].from, t0) > 0 &&
+            abt_time_diff(earliest_request(e), era.segments[i].requested_at) <= 0) begin
+          chosen_early = 1;
+          switch_at = era.segments[i].from;
+        end
+      end
+      if (!chosen_early && pending && era == eras[$] && abt_time_diff(earliest_request(e), switch_planned_at) <= 0) begin
+        chosen_early = 1;
+        switch_at = switch_lo;
+      end
+      if (chosen_early) begin
         chosen_before_request++;
         abt_cover::hit("gate_frame_chosen_before_request");
-        check_before_switch(e, era, i, t0, t1);
-        return;
-      end
-      if (!judge_from_request && era.segments[i].is_switch && abt_time_diff(era.segments[i].from, t0) > 0 &&
-          abt_time_diff(era.segments[i].from, t1) < 0 &&
-          abt_time_diff(t0, era.segments[i].requested_at + clocks(RequestChoiceClocks) +
-                        (abt_tb_time_t'(LeadNs + GuardAllowanceNs) << 16)) < 0) begin
-        exempt_unknown++;
-        abt_cover::hit("gate_frame_committed_before_request");
-        return;
+        if (abt_time_diff(switch_at, t1) < 0)
+          abt_log::error($sformatf("%s uid %0d class %0d, %0d bytes, chosen before the request", name, e.uid, e.tclass, e.len),
+                         $sformatf("off the wire by the switch at %s", abt_time_str(switch_at)),
+                         $sformatf("on the wire %s to %s", abt_time_str(t0), abt_time_str(t1)));
       end
     end
 
@@ -598,25 +601,6 @@ class abt_gate_model;
     else floor = e.arrival_local;
     if (request_floor.exists(e.uid) && abt_time_diff(request_floor[e.uid], floor) > 0) floor = request_floor[e.uid];
     return floor;
-  endfunction
-
-  // A frame chosen before the request runs under the old list, as if the switch had not come
-  function void check_before_switch(abt_expect e, abt_gate_era era, int index, abt_tb_time_t t0, abt_tb_time_t t1);
-    abt_gate_list saved_list;
-    bit saved_unknown;
-    abt_tb_time_t closed;
-    bit unknown;
-    saved_list = era.segments[index].list;
-    saved_unknown = era.segments[index].unknown;
-    era.segments[index].list = era.segments[index-1].list;
-    era.segments[index].unknown = era.segments[index-1].unknown;
-    closed = closed_in(era, e.tclass, t0, t1, unknown);
-    era.segments[index].list = saved_list;
-    era.segments[index].unknown = saved_unknown;
-    if (closed != t1)
-      abt_log::error($sformatf("%s uid %0d class %0d, %0d bytes, chosen before the request", name, e.uid, e.tclass, e.len),
-                     $sformatf("on the wire %s to %s inside the old list's window", abt_time_str(t0), abt_time_str(t1)),
-                     $sformatf("gate closed at %s", abt_time_str(closed)));
   endfunction
 
   // A frame is dropped when its class's longest window is too short in the list it is

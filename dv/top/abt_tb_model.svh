@@ -295,14 +295,24 @@ class abt_hold_model;
     last_announced = 0;
   endfunction
 
-  // A forward step about to be written. A frame that arrives before time_o shows it may
-  // still be judged after it, so such frames get the fates of both sides.
+  // A forward step about to be written. It may wait in tbase, and a frame that arrives
+  // before time_o shows it may still be judged after it, so such frames get the fates of
+  // both sides.
   function void announce_forward(abt_tb_time_t size);
     int ordinal;
     ordinal = tmon.jump_cycle.size() > last_announced ? tmon.jump_cycle.size() : last_announced;
     ordinal++;
     announced[ordinal] = size;
     last_announced = ordinal;
+  endfunction
+
+  // A forward step that tbase refused: the newest announcement that no accepted write claims goes
+  function void withdraw_forward();
+    int claimed;
+    claimed = tmon.jump_cycle.size() + (tmon.write_pending && tmon.write_forward ? 1 : 0);
+    if (last_announced <= claimed || !announced.exists(last_announced)) return;
+    announced.delete(last_announced);
+    last_announced--;
   endfunction
 
   function int steps_by(longint unsigned cycle);

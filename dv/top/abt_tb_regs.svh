@@ -13,6 +13,7 @@ localparam bit [11:0] RegR2eFreeCells = 12'h024;
 localparam bit [31:0] IdValue = 32'h4142_0100;
 localparam bit [31:0] StatusInitDone = 32'h1;
 localparam bit [31:0] StatusTbaseBusy = 32'h2;
+localparam bit [31:0] StatusStepPending = 32'h4;
 
 localparam int IrqE2rDrop = 0;
 localparam int IrqR2eDrop = 1;
@@ -37,6 +38,13 @@ localparam bit [11:0] RegTbaseSlewNs = 12'h134;
 localparam bit [11:0] RegLocalTimeFrac = 12'h140;
 localparam bit [11:0] RegSchedTimeFrac = 12'h150;
 localparam bit [11:0] RegSchedOffsetFrac = 12'h160;
+
+// Steps and loads in tbase
+localparam longint StepLatencyCycles = 7;
+localparam longint StepWaitLimitCycles = 10_000;
+localparam longint StepSlackCycles = 4;
+// 0.1 ns, because time_o tells a step from the nominal increment and trim or slew move that
+localparam longint StepSlackUnits = 6_554;
 
 localparam bit [11:0] RegBridgeDelay = 12'h200;
 localparam bit [11:0] RegMaxHold = 12'h204;
@@ -147,7 +155,7 @@ class abt_reg_model;
 
   function new();
     add("ID", RegId, AccessRo, IdValue, 32'hFFFF_FFFF);
-    add("STATUS", RegStatus, AccessRo, StatusInitDone, 32'h3);
+    add("STATUS", RegStatus, AccessRo, StatusInitDone, 32'h7);
     add("CTRL", RegCtrl, AccessW1, 0, 32'h1);
     add("IRQ_STATUS", RegIrqStatus, AccessW1c, 0, 32'h7F);
     add("IRQ_ENABLE", RegIrqEnable, AccessRw, 0, 32'h7F);

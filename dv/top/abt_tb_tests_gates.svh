@@ -48,7 +48,10 @@
   // Kept out of finish(): a loop there clashes with the unnamed blocks of the extern test
   // tasks in Verilator 5.052 (duplicate VARSCOPE)
   function void report_gates();
-    foreach (envs[i]) envs[i].gates.report();
+    foreach (envs[i]) begin
+      envs[i].gates.report();
+      envs[i].tmon.report();
+    end
   endfunction
 
   task require_cover(string point, string test);
@@ -193,6 +196,7 @@
       cycles(200);
       if (phase == 0) begin
         env.step_time(-abt_ns(100_000));
+        env.wait_step_applied();
         receiver_steps = -abt_ns(100_000);
       end else begin
         // a second list pending across a forward step past its base
@@ -201,6 +205,7 @@
         at += 50_000;
         qbv_program('{8'hF0, 8'h0F}, '{32'd6_000, 32'd6_000}, 12_000, at);
         env.step_time(abt_ns(100_000));
+        env.wait_step_applied();
         receiver_steps = 0;
         wait_gate_switch();
       end

@@ -4,6 +4,7 @@
   mailbox #(abt_frame) gate_frames;
   int unsigned sweep_waited;
   int unsigned sweep_chosen_before;
+  int unsigned sweep_held_past_switch;
   abt_tb_time_t beats_left_at;
   bit beats_left_seen;
 
@@ -98,12 +99,13 @@
   endtask
 
   // One point of the sweep. A held 1,500-byte class-7 frame A is due at S under a home list
-  // that keeps classes 3 and 7 open for 38 us from 5 us before S. A held class-3 frame B,
+  // that keeps classes 3 and 7 open for 38 us from 12 us before S. A held class-3 frame B,
   // due 500 ns later, waits behind it and can be requested only once A has 12 beats left,
   // at X. A change request (kind 0) or an entry write to a pending list (kind 1) lands offset
-  // clocks from the expected X. The new list starts at W, the earliest instant the request
-  // allows, and either closes class 3 there or keeps it open.
-  task sweep_point(int kind, bit closing, int offset, int len);
+  // clocks from the expected X, less lead_ns. The new list starts at W, the earliest instant
+  // the request allows, and either closes class 3 there or keeps it open. With a lead of a
+  // few microseconds W falls inside B's wire time, so B is judged against both lists.
+  task sweep_point(int kind, bit closing, int offset, int len, int lead_ns = 0);
     abt_block_env env;
     abt_frame first;
     abt_frame sent;
@@ -121,14 +123,14 @@
     longint start_after_w;
     env = envs[0];
 
-    s_ns = local_ns() + 12_000;
+    s_ns = local_ns() + 24_000;
     s_local = at_ns(s_ns);
     first = held_frame_at(1, 1_500, s_local);
     send_radio(first);
     sent = held_frame_at(0, len, s_local + abt_ns(500));
     uid = sent.uid;
     send_radio(sent);
-    qbv_stage('{8'hFF, 8'hF7}, '{32'd38_000, 32'd2_000}, 40_000, s_ns - 5_000);
+    qbv_stage('{8'hFF, 8'hF7}, '{32'd38_000, 32'd2_000}, 40_000, s_ns - 12_000);
     qbv_change();
     wait_gate_switch();
 
@@ -138,6 +140,7 @@
     expected_x = s_local + 3 * env.gates.increment + abt_tb_time_t'(beats - 13) * abt_tb_time_t'(64'd6_400 * 65_536 / 1_000);
     if (offset >= 0) target = expected_x + abt_tb_time_t'(offset) * env.gates.increment;
     else target = expected_x - abt_tb_time_t'(-offset) * env.gates.increment;
+    target -= abt_ns(lead_ns);
     // the strobe lands up to a clock after target, and egate takes T a clock after the strobe
     w_ns = 64'(target >> 16) + SwitchMarginNs + 8;
     beats_left_seen = 0;
@@ -178,6 +181,7 @@
     start_after_w = abt_time_diff_ns(f.first_local, at_ns(w_ns));
     if (chosen_before) sweep_chosen_before++;
     if (start_after_x > 200) sweep_waited++;
+    if (closing && start_after_w >= 0) sweep_held_past_switch++;
     $display("SWEEP kind %0d closing %0d: strobe %0d clocks from X, B %0d bytes starts %0d ns from X, %0d ns from W, chosen before %0d",
              kind, closing, abt_time_diff(strobe, beats_left_at) / longint'(env.gates.increment), len, start_after_x,
              start_after_w, chosen_before);
@@ -185,8 +189,10 @@
 
   task run_sweep(int kind);
     int lengths[$];
+    int leads[$];
     int point;
     lengths = '{9_212, 4_936, 8_000, 5_200, 7_000, 4_980, 6_000, 9_000};
+    leads = '{1_000, 2_500, 4_000, 5_500, 7_000};
     gate_setup(1, 3);
     add_streams(1, 1, 1, 7);
     point = 0;
@@ -196,11 +202,19 @@
         point++;
       end
     end
+    foreach (leads[i]) begin
+      for (int closing = 1; closing >= 0; closing--) begin
+        sweep_point(kind, closing, 0, lengths[point % lengths.size()], leads[i]);
+        point++;
+      end
+    end
     drain(100_000);
     final_checks();
     abt_log::figure("sweep_points", $sformatf("%0d", point));
     abt_log::figure("sweep_frames_held_back", $sformatf("%0d", sweep_waited));
     abt_log::figure("sweep_frames_maybe_chosen_before", $sformatf("%0d", sweep_chosen_before));
+    abt_log::figure("sweep_frames_held_past_a_closing_switch", $sformatf("%0d", sweep_held_past_switch));
+    abt_log::check(sweep_held_past_switch > 0, "sweep frames held for the new list's window", "at least one", "none");
     abt_log::check(envs[0].gates.checked + envs[0].gates.chosen_before_request >= point,
                    "sweep frames checked by the gate model", $sformatf("%0d", point),
                    $sformatf("%0d", envs[0].gates.checked + envs[0].gates.chosen_before_request));
@@ -234,12 +248,12 @@
     longint start_after_w;
     env = envs[0];
 
-    qbv_stage('{8'hDF}, '{32'd10_000}, 10_000, local_ns() + 5_000);
+    qbv_stage('{8'hDF}, '{32'd10_000}, 10_000, local_ns() + 10_000);
     qbv_change();
     wait_gate_switch();
 
     run = 32'(abt_gate_need_ns(len) + DropSlackNs + margin);
-    w_ns = local_ns() + 9_000 + 64'(phase);
+    w_ns = local_ns() + 10_000 + 64'(phase);
     if (second_window)
       qbv_stage('{8'h20, 8'hDF, 8'h20, 8'hDF}, '{run, 32'd2_000, run - 40, 32'd18_000 - 2 * run}, 20_000, w_ns);
     else qbv_stage('{8'h20, 8'hDF}, '{run, 32'd20_000 - run}, 20_000, w_ns);
@@ -375,7 +389,7 @@
         bit [31:0] run;
         longint start_after_open;
         run = 32'(abt_gate_need_ns(lengths[i]) + DropSlackNs - short_by);
-        w_ns = local_ns() + 6_000 + 64'(i + short_by);
+        w_ns = local_ns() + 10_000 + 64'(i + short_by);
         qbv_stage('{8'hBF, 8'h40, 8'hBF}, '{32'd5_000, run, 32'd15_000 - run}, 20_000, w_ns);
         qbv_change();
         wait_gate_switch();
@@ -417,7 +431,7 @@
       end
       gates.push_back(8'hFC);
       intervals.push_back(32'd2_000);
-      qbv_stage(gates, intervals, 2_680, local_ns() + 6_000);
+      qbv_stage(gates, intervals, 2_680, local_ns() + 12_000);
       qbv_change();
       wait_gate_switch();
     end

@@ -83,7 +83,7 @@ class abt_wrap_watch;
 endclass
 
 // Frames of one stream from A through B past the wrap of A's 16-bit number, 60 bytes each
-// and 74.6 ns apart on s_eth. The modem's delay spread of 1 us keeps every reordering inside
+// and back to back at 10 Gb/s on s_eth (67.2 ns apart). The modem's delay spread of 1 us keeps every reordering inside
 // B's window, and it duplicates, cuts and flags frames only within margin numbers of the wrap.
 task abt_tests::test_hop_seq_wrap();
   abt_block_env sender;
@@ -106,10 +106,6 @@ task abt_tests::test_hop_seq_wrap();
   modem.input_sink.rate_mbps = 0;
   receiver.radio_source.rate_mbps = 0;
 
-  // The MAC sink model takes a 60-byte frame every 26 cycles, one more than the MAC source
-  // model gives them at 10 Gb/s, so at that rate the backlog at B's m_eth grows without
-  // end. A's MAC runs at 9 Gb/s.
-  sender.eth_source.rate_mbps = 9_000;
   hop_setup(1);
   foreach (envs[i]) envs[i].write(RegBridgeDelay, 40_000);
 
