@@ -89,10 +89,17 @@ class abt_time_monitor;
   bit write_forward;
   abt_tb_time_t write_value;
   longint unsigned write_cycle;
-  longint wait_limit_cycles = StepWaitLimitCycles;
   longint max_wait_cycles;
+  longint max_wait_limit;
   int unsigned writes_applied;
   int unsigned writes_unseen;
+
+  // what lengthens the wait, counted by the models that see it
+  int unsigned late_tolerance_ns = 10_000;
+  int unsigned qbv_requests;
+  int unsigned overflow_drops;
+  int unsigned qbv_requests_at_write;
+  int unsigned overflow_drops_at_write;
 
   function new(string name, virtual abt_ctl_if ctl);
     this.name = name;
@@ -117,23 +124,43 @@ class abt_time_monitor;
     write_is_load = is_load;
     write_value = value;
     write_cycle = at_cycle;
+    qbv_requests_at_write = qbv_requests;
+    overflow_drops_at_write = overflow_drops;
     write_forward = !is_load && !value[79];
     if (is_load) expect_load = 1;
     else expect_step = value;
   endfunction
 
+  // Longest wait the interface allows for the write now pending. Qbv change requests
+  // and queued frames that overflow during the wait, and a late tolerance above 10 us,
+  // each lengthen it by a stated amount.
+  function longint wait_limit();
+    longint limit;
+    limit = StepWaitLimitCycles + StepWaitPerRequest * longint'(qbv_requests - qbv_requests_at_write) +
+            StepWaitPerOverflow * longint'(overflow_drops - overflow_drops_at_write);
+    if (late_tolerance_ns > 10_000)
+      limit += StepWaitPerToleranceSlot * ((longint'(late_tolerance_ns) - 10_000 + SlotNs - 1) / SlotNs);
+    return limit;
+  endfunction
+
   // The write shows at time_o in this cycle
   function void write_applied(abt_tb_time_t from, abt_tb_time_t to);
     longint wait_cycles;
-    wait_cycles = longint'(cycle - write_cycle) - StepLatencyCycles;
-    if (wait_cycles > max_wait_cycles) max_wait_cycles = wait_cycles;
-    abt_log::check(wait_cycles <= wait_limit_cycles, $sformatf("%s %s wait in tbase", name, write_is_load ? "load" : "step"),
-                   $sformatf("at most %0d cycles", wait_limit_cycles), $sformatf("%0d cycles", wait_cycles));
-    // A load is applied as its value plus the time it waited. Without a wait it shows as
-    // the value plus one increment.
+    longint limit;
+    wait_cycles = longint'(cycle - write_cycle) - (write_is_load ? LoadLatencyCycles : StepLatencyCycles);
+    limit = wait_limit();
+    if (wait_cycles > max_wait_cycles) begin
+      max_wait_cycles = wait_cycles;
+      max_wait_limit = limit;
+    end
+    abt_log::check(wait_cycles >= 0 && wait_cycles <= limit,
+                   $sformatf("%s %s wait in tbase", name, write_is_load ? "load" : "step"),
+                   $sformatf("0 to %0d cycles", limit), $sformatf("%0d cycles", wait_cycles));
+    // A load is applied as its value plus the time it waited, which counts every increment
+    // from the cycle 7 after the write
     if (write_is_load) begin
       abt_tb_time_t expected;
-      expected = write_value + abt_tb_time_t'(wait_cycles + 1) * increment;
+      expected = write_value + abt_tb_time_t'(longint'(cycle - write_cycle) - 7) * increment;
       abt_log::check(abt_time_diff(to, expected) >= -StepSlackCycles * longint'(increment) &&
                      abt_time_diff(to, expected) <= StepSlackCycles * longint'(increment),
                      $sformatf("%s load applied after a wait of %0d cycles", name, wait_cycles),
@@ -152,8 +179,6 @@ class abt_time_monitor;
   // step too small to tell from the increment
   function void write_cleared(longint unsigned at_cycle);
     if (!write_pending) return;
-    if (longint'(at_cycle - write_cycle) - StepLatencyCycles > max_wait_cycles)
-      max_wait_cycles = longint'(at_cycle - write_cycle) - StepLatencyCycles;
     write_pending = 0;
     writes_unseen++;
   endfunction
@@ -163,7 +188,7 @@ class abt_time_monitor;
     abt_log::figure($sformatf("%s.step_writes_applied", name), $sformatf("%0d (%0d too small to see at time_o)",
                                                                          writes_applied + writes_unseen, writes_unseen));
     abt_log::figure($sformatf("%s.max_step_wait_cycles", name), $sformatf("%0d (limit %0d)", max_wait_cycles,
-                                                                          wait_limit_cycles));
+                                                                          max_wait_limit));
   endfunction
 
   function abt_tb_time_t sched(abt_tb_time_t local_time);
@@ -188,6 +213,7 @@ class abt_time_monitor;
         write_pending = 0;
         expect_step = 0;
         expect_load = 0;
+        late_tolerance_ns = 10_000;
         jump_cycle = {};
         jump_from = {};
         jump_to = {};

@@ -498,6 +498,8 @@ class abt_r2e_board;
                               abt_time_str(e.release_sched), abt_time_str(now), fate.name(),
                               fate == FateSend ? "" : {" ", reason.name()}));
       if (stall_ns > 0) abt_cover::hit("r2e_arrival_in_hold_stall");
+      if (fate != FateSend && (reason == DropOverflow || (e.alt_drop_valid && e.alt_drop == DropOverflow)))
+        tmon.overflow_drops++;
       if (fate == FateDrop) begin
         counts.exact[reason]++;
         abt_cover::hit({"r2e_drop_", reason.name()});

@@ -99,7 +99,10 @@ class abt_block_env;
     case (addr)
       RegBridgeDelay: cfg.bridge_delay = data;
       RegMaxHold: cfg.max_hold = data;
-      RegLateTolerance: cfg.late_tolerance = data;
+      RegLateTolerance: begin
+        cfg.late_tolerance = data;
+        tmon.late_tolerance_ns = data;
+      end
       RegSlotLimit: cfg.slot_limit = data[3:0];
       RegSeqForwardLimit: cfg.seq_forward_limit = data[15:0];
       RegSeqResyncRun: cfg.seq_resync_run = data[7:0];

@@ -338,12 +338,14 @@ class abt_gate_model;
     if (pending) begin
       plan_switch(now + clocks(1), now + clocks(1));
       switch_planned_at = now;
+      tmon.qbv_requests++;
     end
     if (pending && board != null && enable) board.gate_list_changed(pending_list());
   endfunction
 
   function void change_request();
     // egate ignores a request it cannot run and keeps any switch already pending
+    tmon.qbv_requests++;
     if (cycle_time == 0 || cycle_time >= 64'd1 << 30 || list_length == 0 || list_length > 64) return;
     pending = 1;
     pending_length = list_length;

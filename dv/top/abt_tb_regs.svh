@@ -39,10 +39,14 @@ localparam bit [11:0] RegLocalTimeFrac = 12'h140;
 localparam bit [11:0] RegSchedTimeFrac = 12'h150;
 localparam bit [11:0] RegSchedOffsetFrac = 12'h160;
 
-// Steps and loads in tbase
-localparam longint StepLatencyCycles = 7;
-localparam longint StepWaitLimitCycles = 10_000;
-localparam longint StepSlackCycles = 4;
+// Steps and loads in tbase, from the pready cycle of the committing write
+localparam longint StepLatencyCycles = 9;
+localparam longint LoadLatencyCycles = 12;
+localparam longint StepWaitLimitCycles = 13_500;
+localparam longint StepWaitPerRequest = 200;
+localparam longint StepWaitPerOverflow = 3;
+localparam longint StepWaitPerToleranceSlot = 4;
+localparam longint StepSlackCycles = 2;
 // 0.1 ns, because time_o tells a step from the nominal increment and trim or slew move that
 localparam longint StepSlackUnits = 6_554;
 
