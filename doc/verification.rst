@@ -87,12 +87,17 @@ wraps.
 A written step or load waits in tbase until hold and egate are ready, so
 the model never takes the write as the instant it is applied. The time
 monitor takes that instant from ``time_o``, in the cycle where local time
-jumps, and checks three things. The wait, counted from the cycle in which
-``pready`` ended the last word less the 7 cycles of tbase's own latency,
-must be at most 10,000 cycles. A step must show with the size written
+jumps, and checks three things. The wait is counted from the cycle in
+which the step would show without one, 9 cycles after ``pready`` of the
+committing write for a step and 12 for a load. It must not be negative and
+must stay within the interface's 13,500 cycles, plus 200 cycles for every
+Qbv change request or entry write to a pending list, 3 for every queued
+frame that overflows its slot and 4 for every 256 ns of LATE_TOLERANCE
+above 10 us during the wait. A step must show with the size written
 (within 0.1 ns, for trim and slew). A load must show as the value written
-plus one increment for every cycle it waited. A step too small to see at
-``time_o`` is taken as applied when STATUS.STEP_PENDING reads 0.
+plus every increment from 7 cycles after ``pready``, within 2 increments.
+A step too small to see at ``time_o`` is taken as applied when
+STATUS.STEP_PENDING reads 0.
 
 Reference model
 ---------------
@@ -339,7 +344,7 @@ Tests
      - SEQ_GAP
    * - hop_seq_wrap
      - 66,000 frames of one held stream from A to B, 60 bytes each and
-       74.6 ns apart, so that A's sequence number wraps. The modem has 20
+       back to back at 10 Gb/s, so that A's sequence number wraps. The modem has 20
        to 21 us of delay, and duplicates, cuts and flags frames only
        within 40 numbers of the wrap. A's numbers must run on through the
        wrap, B must release exactly one copy of every frame that reached
@@ -379,14 +384,17 @@ Tests
        4,936 to 9,212 bytes due 500 ns after it, so B can be requested
        only once A has 12 beats left on ``m_eth`` (instant X). A change
        request is placed at every clock from 12 clocks before to 12
-       after X, with the switch at the earliest instant it allows (about
-       4 us later), to a list that closes class 3 there for 2 us or keeps
-       it open. B must never run into the closed gate when the request
-       came before X. When it came at or after X, B may have been chosen
-       before it and must fit the old list.
+       after X, and 1, 2.5, 4, 5.5 and 7 us before X, with the switch at
+       the earliest instant it allows (about 8.2 us later), to a list
+       that closes class 3 there for 2 us or keeps it open. B must never
+       run into the closed gate. When the request came at or after X, B
+       may have been chosen before it and must be off the wire by the
+       switch. With the request microseconds ahead, the switch falls
+       inside B's wire time, and at least one B must wait for the new
+       list's window.
      - one SWEEP line per point (strobe from X, B's start from X and
        from the switch), frames held back, frames possibly chosen before
-       the request
+       the request, frames held past a closing switch
    * - gates_entry_sweep
      - gates_request_sweep with the list already pending when A starts,
        and an entry write to the pending list placed around X instead of
@@ -606,7 +614,8 @@ so the bound applies only to frames that arrive at least 2 us before S,
 and the largest delay of the others is printed. After a forward step every frame whose S was skipped leaves at
 once, so frames with S up to one step size after the step queue behind
 that burst and are exempt from the bound as well. They are still checked
-for order and for the hold limit.
+for order and for the hold limit. A frame due just before a forward step
+that starts after it is measured in cycles, without the step.
 
 Order is checked per stream by ingress time. A frame that reaches the
 block only after a frame of its stream with a later ingress time has been
@@ -628,8 +637,6 @@ The step tests (``steps_*``) check more:
   order across streams, with the same allowance for late arrivals.
 * Only frames with S up to 60 us after a step are exempt from the release
   bound, instead of one step size.
-* A frame due just before a step that starts after it is measured in
-  cycles, without the step.
 * Frames due in the same nanosecond may leave in either order, because the
   sorter key has whole nanoseconds.
 

@@ -89,7 +89,7 @@ class abt_time_monitor;
   bit write_forward;
   abt_tb_time_t write_value;
   longint unsigned write_cycle;
-  longint max_wait_cycles;
+  longint max_wait_cycles = -1;
   longint max_wait_limit;
   int unsigned writes_applied;
   int unsigned writes_unseen;

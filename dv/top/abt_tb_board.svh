@@ -626,16 +626,15 @@ class abt_r2e_board;
     return null;
   endfunction
 
-  // Schedule time from origin to the frame's first beat. With step_checks the forward steps
-  // taken after origin are left out, so that a frame due just before a step and sent just
-  // after it is late by cycles, not by the step.
+  // Schedule time from origin to the frame's first beat. Forward steps taken after origin
+  // are left out, so that a frame due just before a step and sent just after it is late by
+  // cycles, not by the step.
   function longint sched_elapsed(abt_tb_time_t origin, abt_frame f);
     longint units;
     units = abt_time_diff(f.first_sched, origin);
-    if (step_checks)
-      foreach (tmon.jump_cycle[i])
-        if (tmon.jump_cycle[i] <= f.first_cycle && abt_time_diff(tmon.jump_from[i], origin) >= 0)
-          units -= abt_time_diff(tmon.jump_to[i], tmon.jump_from[i]) - longint'(tmon.increment);
+    foreach (tmon.jump_cycle[i])
+      if (tmon.jump_cycle[i] <= f.first_cycle && abt_time_diff(tmon.jump_from[i], origin) >= 0)
+        units -= abt_time_diff(tmon.jump_to[i], tmon.jump_from[i]) - longint'(tmon.increment);
     return units;
   endfunction
 

@@ -229,12 +229,14 @@ class abt_block_env;
     tmon.write_cleared(read_cycle);
   endtask
 
+  // A load or step that is applied by the time the task returns
   task load_time(abt_tb_time_t value);
     bit accepted;
     wait_tbase_idle();
     wait_step_applied();
     write_load(value, accepted);
     abt_log::check(accepted, {name, " load"}, "accepted", "refused");
+    wait_step_applied();
   endtask
 
   task step_time(abt_tb_time_t offset);
@@ -243,6 +245,7 @@ class abt_block_env;
     wait_step_applied();
     write_step(offset, accepted);
     abt_log::check(accepted, {name, " step"}, "accepted", "refused");
+    wait_step_applied();
   endtask
 
   task trim(int signed units);

@@ -196,7 +196,6 @@
       cycles(200);
       if (phase == 0) begin
         env.step_time(-abt_ns(100_000));
-        env.wait_step_applied();
         receiver_steps = -abt_ns(100_000);
       end else begin
         // a second list pending across a forward step past its base
@@ -205,7 +204,6 @@
         at += 50_000;
         qbv_program('{8'hF0, 8'h0F}, '{32'd6_000, 32'd6_000}, 12_000, at);
         env.step_time(abt_ns(100_000));
-        env.wait_step_applied();
         receiver_steps = 0;
         wait_gate_switch();
       end

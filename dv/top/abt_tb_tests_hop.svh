@@ -150,7 +150,6 @@
         6: receiver.step_time(abt_ns(100_000));
         default: receiver.trim(0);
       endcase
-      if (phase inside {1, 2, 5, 6}) receiver.wait_step_applied();
       cycles(800);
       modems[0].paused = 0;
     end

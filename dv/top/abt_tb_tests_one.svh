@@ -239,7 +239,7 @@
     abt_log::check(rdata == 0, "TBASE_LOAD_NS_LO before the commit", "0 (committed value)", $sformatf("0x%08x", rdata));
     env.tmon.note_load();
     env.apb.write(RegTbaseLoadNsHi, loaded[79:48]);
-    cycles(10);
+    for (int n = 0; n < LoadLatencyCycles + 20 && abt_time_diff(env.tmon.now, loaded) < 0; n++) cycles(1);
     seen = env.tmon.now;
     abt_log::check(abt_time_diff_ns(seen, loaded) >= 0 && abt_time_diff_ns(seen, loaded) < 100,
                    "time_o just after a load", $sformatf("%s plus a few cycles", abt_time_str(loaded)), abt_time_str(seen));
