@@ -978,13 +978,13 @@ hop_seq_wrap``).
        equal to the plan and to the model, in 51,478 cycles
    * - hop_seq_wrap
      - pass
-     - 66,000 frames and one wrap of A's number. Within 40 numbers of the
-       wrap the modem duplicated 21 frames, cut 4 copies and flagged 6. B
-       dropped 17 duplicates, 6 modem errors and 4 runts, counted 6 gaps
-       (the model 6), and released 65,994 frames (one for every frame of
-       which a whole copy arrived) in A's order, all on an idle port
-       within 1 cycle of S. 1,821,718 cycles, 9 to 12 minutes on the
-       shared machine
+     - 66,000 frames back to back at 10 Gb/s and one wrap of A's number.
+       Within 40 numbers of the wrap the modem duplicated 21 frames, cut 4
+       copies and flagged 6. B dropped 17 duplicates, 6 modem errors and 4
+       runts, counted 6 gaps (the model 6), and released 65,994 frames (one
+       for every frame of which a whole copy arrived) in A's order, at
+       most 2 cycles after S while ``m_eth`` ran at line rate. 1,636,022
+       cycles
 
 reset_held and corner_sorter_equal also pass with seeds 2 and 3, and
 seq_wrap_window with seed 2. Run against a copy of the window model that
@@ -994,12 +994,10 @@ that the block sends and the model drops, the planned totals against the
 model's (3 duplicates, 35 out-of-window frames, no gap and 4 resyncs), and
 the block's counters against the model's.
 
-hop_seq_wrap spaces A's frames 74.6 ns apart (9 Gb/s) instead of 67.2 ns.
-The MAC source model starts each frame on the first clock edge after the
-previous one's wire time, a 60-byte frame every 25 cycles, and the MAC
-sink model raises ``tready`` one clock after that edge, a frame every 26
-cycles. At 10 Gb/s B's release delay therefore grew by a cycle a frame,
-past its bound of 2,662 cycles after about 2,660 frames.
+hop_seq_wrap sends at the full 10 Gb/s, a 60-byte frame every 24.19
+cycles, now that both MAC models keep their wire schedule between clock
+edges. B's egress keeps up with it, so the release delay stays within 2
+cycles over all 66,000 frames.
 
 The random step tests were run alone with seed 1 (``python3
 dv/run_tests.py --list dv/top/tests.list --only NAME``), and again with

@@ -223,6 +223,7 @@
     abt_tb_time_t seen;
     abt_tb_time_t earlier;
     abt_tb_time_t after;
+    int waited;
     env = envs[0];
     env.set_increment(IncrementTb);
     env.apb.read(RegTbaseIncrFrac, rdata);
@@ -239,7 +240,11 @@
     abt_log::check(rdata == 0, "TBASE_LOAD_NS_LO before the commit", "0 (committed value)", $sformatf("0x%08x", rdata));
     env.tmon.note_load();
     env.apb.write(RegTbaseLoadNsHi, loaded[79:48]);
-    for (int n = 0; n < LoadLatencyCycles + 20 && abt_time_diff(env.tmon.now, loaded) < 0; n++) cycles(1);
+    waited = 0;
+    while (waited < LoadLatencyCycles + 20 && abt_time_diff(env.tmon.now, loaded) < 0) begin
+      cycles(1);
+      waited++;
+    end
     seen = env.tmon.now;
     abt_log::check(abt_time_diff_ns(seen, loaded) >= 0 && abt_time_diff_ns(seen, loaded) < 100,
                    "time_o just after a load", $sformatf("%s plus a few cycles", abt_time_str(loaded)), abt_time_str(seen));
