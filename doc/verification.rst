@@ -806,13 +806,13 @@ tests are hop_constant_delay (264 s) and hop_time_changes (216 s).
        list's window, four sent before or across a switch
    * - gates_request_sweep
      - pass
-     - run with ``--only`` once egate paused selection after a change:
-       with the request at any clock before X, the waiting frame in the
-       closing case waits for the new list's window 2 us after the switch
-       (for example 8,000, 7,000 and 6,000 bytes with the request 3, 2
-       and 1 clocks before X start 2,070 ns after W). Before that change
-       those three frames started 97 ns after X and ran up to 2,423 ns
-       into the closed gate
+     - with the 8,192 ns margin every frame B starts 97 ns after X. With
+       the request within 12 clocks of X, B leaves the wire before the
+       switch whichever side of X the request falls (29 of 60 points may
+       have chosen B before it). With the request 2.5 to 7 us ahead and a
+       closing list, B of 6,000 to 9,212 bytes waits and starts 2,058 to
+       2,060 ns after W, and with an open list it starts at once and
+       crosses W. The 8,000-byte B of the 1 us point fits before W
    * - gates_entry_sweep
      - pass
      - run with ``--only``: the same with the entry write, and the frame
