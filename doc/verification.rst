@@ -56,7 +56,8 @@ The bus-functional models are:
    * - MAC sink
      - Drives ``m_eth_tready`` at the same pacing, with optional random
        stalls, and treats a beat with tlast and the abort flag as a
-       discarded frame.
+       discarded frame. ``tready`` rises for the first clock edge at or
+       after the instant the wire is free.
    * - Modem
      - Delays each frame uniformly over 20 to 250 us, which reorders them.
        It can gather frames into bursts, duplicate, truncate and flag them,
@@ -64,8 +65,16 @@ The bus-functional models are:
    * - Time source
      - Writes the increment, trim, slew, load and step registers through
        APB and waits for STATUS.TBASE_BUSY to clear between commands.
+       Before a step or load it waits for STATUS.STEP_PENDING to clear.
+       A step or load whose last word ends with ``pslverr`` is reported
+       to the test as refused and changes nothing in the model.
    * - APB master
      - Three-cycle transfers, waits for ``pready``, reports ``pslverr``.
+
+Both MAC models keep the wire as a schedule in picoseconds rather than in
+clock edges. A frame that waits for the wire starts on it at the instant
+the previous one ends, so frames back to back lose no part of a clock and
+the average rate is exactly 10 Gb/s (a 60-byte frame every 24.19 cycles).
 
 Monitors on all four streams rebuild frames from the beats that were
 transferred and check the AXI4-Stream rules (stable beats until the
@@ -74,6 +83,21 @@ follows ``time_o`` every cycle and keeps schedule time as local time plus
 the sum of the backward steps it has seen. It also adds up every forward
 move of schedule time, loads included, in a 112-bit count that never
 wraps.
+
+A written step or load waits in tbase until hold and egate are ready, so
+the model never takes the write as the instant it is applied. The time
+monitor takes that instant from ``time_o``, in the cycle where local time
+jumps, and checks three things. The wait is counted from the cycle in
+which the step would show without one, 9 cycles after ``pready`` of the
+committing write for a step and 12 for a load. It must not be negative and
+must stay within the interface's 13,500 cycles, plus 200 cycles for every
+Qbv change request or entry write to a pending list, 3 for every queued
+frame that overflows its slot and 4 for every 256 ns of LATE_TOLERANCE
+above 10 us during the wait. A step must show with the size written
+(within 0.1 ns, for trim and slew). A load must show as the value written
+plus every increment from 7 cycles after ``pready``, within 2 increments.
+A step too small to see at ``time_o`` is taken as applied when
+STATUS.STEP_PENDING reads 0.
 
 Reference model
 ---------------
@@ -115,19 +139,21 @@ every counter is read through APB and compared with the model, and both
 free-cell counts must be 2,048.
 
 Forward steps need two more allowances. A frame that is still on its way
-to hold when a step lands can be judged on either side of it. The tests
-therefore tell the hold model of a forward step about 400 cycles before
-they write it, and a frame that arrives between that notice and the step
-gets the fates of both sides. Where they differ the frame may be sent or
-dropped, and where both sides drop it the counter may be either one. Hold
-may also keep seq_hold low after a step: during the walk after a step that
-leaves the loader about a turn behind (3 cycles a skipped slot, plus 3,000
-cycles for the frames), where a step during a walk adds the slots still to
-be walked, and after a step of a turn or more that comes during a walk, a
-sweep or its queue, or a smaller one during a sweep or its queue (18,000
-cycles, two sweeps with their queues). Once bufm's commit FIFO is full it drops frames as no buffer, so
-a held frame that arrives in such a window may be refused, and its policies
-are judged at both ends of the window.
+to hold when a step lands, or that arrives while the step waits in tbase,
+can be judged on either side of it. The tests therefore tell the hold
+model of a forward step about 400 cycles before they write it, and a frame
+that arrives between that notice and the step gets the fates of both
+sides. Where they differ the frame may be sent or dropped, and where both
+sides drop it the counter may be either one. A notice for a write that
+tbase refuses is withdrawn. Hold may also keep a frame in admission after
+a step, and judge it later. During the walk after a step under a turn, a
+frame a turn or more ahead of the loader waits for the walk (3 cycles a
+skipped slot, plus 3,000 cycles for the frames). After a larger step a
+frame waits only if it can lie beyond a turn of the sweep's restart slot.
+Such a frame's policies are judged at both ends of its wait. There is no
+allowance for no-buffer drops around steps. A frame refused as no buffer
+while its class is within its quota fails the test, because bufm never
+drops a frame for want of room between units.
 
 Tests
 -----
@@ -318,7 +344,7 @@ Tests
      - SEQ_GAP
    * - hop_seq_wrap
      - 66,000 frames of one held stream from A to B, 60 bytes each and
-       74.6 ns apart, so that A's sequence number wraps. The modem has 20
+       back to back at 10 Gb/s, so that A's sequence number wraps. The modem has 20
        to 21 us of delay, and duplicates, cuts and flags frames only
        within 40 numbers of the wrap. A's numbers must run on through the
        wrap, B must release exactly one copy of every frame that reached
@@ -358,14 +384,17 @@ Tests
        4,936 to 9,212 bytes due 500 ns after it, so B can be requested
        only once A has 12 beats left on ``m_eth`` (instant X). A change
        request is placed at every clock from 12 clocks before to 12
-       after X, with the switch at the earliest instant it allows (about
-       4 us later), to a list that closes class 3 there for 2 us or keeps
-       it open. B must never run into the closed gate when the request
-       came before X. When it came at or after X, B may have been chosen
-       before it and must fit the old list.
+       after X, and 1, 2.5, 4, 5.5 and 7 us before X, with the switch at
+       the earliest instant it allows (about 8.2 us later), to a list
+       that closes class 3 there for 2 us or keeps it open. B must never
+       run into the closed gate. When the request came at or after X, B
+       may have been chosen before it and must be off the wire by the
+       switch. With the request microseconds ahead, the switch falls
+       inside B's wire time, and at least one B must wait for the new
+       list's window.
      - one SWEEP line per point (strobe from X, B's start from X and
        from the switch), frames held back, frames possibly chosen before
-       the request
+       the request, frames held past a closing switch
    * - gates_entry_sweep
      - gates_request_sweep with the list already pending when A starts,
        and an entry write to the pending list placed around X instead of
@@ -585,7 +614,8 @@ so the bound applies only to frames that arrive at least 2 us before S,
 and the largest delay of the others is printed. After a forward step every frame whose S was skipped leaves at
 once, so frames with S up to one step size after the step queue behind
 that burst and are exempt from the bound as well. They are still checked
-for order and for the hold limit.
+for order and for the hold limit. A frame due just before a forward step
+that starts after it is measured in cycles, without the step.
 
 Order is checked per stream by ingress time. A frame that reaches the
 block only after a frame of its stream with a later ingress time has been
@@ -607,8 +637,6 @@ The step tests (``steps_*``) check more:
   order across streams, with the same allowance for late arrivals.
 * Only frames with S up to 60 us after a step are exempt from the release
   bound, instead of one step size.
-* A frame due just before a step that starts after it is measured in
-  cycles, without the step.
 * Frames due in the same nanosecond may leave in either order, because the
   sorter key has whole nanoseconds.
 
@@ -619,8 +647,10 @@ Each end has a gate model that follows the Qbv registers from the APB
 writes it sees (entries of the admin bank, list length, cycle time, base
 time, ENABLE and CHANGE) and local time from ``time_o``. It computes the
 switch instant from the specification (the first cycle start of the new
-list at or after both the base time and T + 4,096 ns) and keeps, for every
-stretch of local time between steps, which list was in force. Every frame
+list at or after both the base time and T + 8,192 ns), computes it again
+for an entry write to the pending list as for a new request, and keeps,
+for every stretch of local time between steps, which list was in force.
+Every frame
 on ``m_eth`` must start with its class's gate open and leave the wire
 ((L + 24) x 0.8 ns after its first beat, at the pace of the MAC model)
 before the gate closes, under whichever list runs at each instant. Until
@@ -639,17 +669,16 @@ frames that touch one. These are the only allowances it makes:
    * - APB write of CHANGE
      - None. The strobe is in the cycle in which ``pready`` is high, and T
        is local time in the clock after it.
-   * - switch less than a frame after its request
-     - A frame chosen up to 5 clocks after the change request, or after an
-       entry write to the pending list, is not judged against the new
-       list, and the 4,096 ns margin is shorter than the longest frame.
-       Such a frame starts within 5 clocks and 288 ns of the write, and it
-       is skipped if it is on the wire at the switch. The gates tests
-       added with gates_request_sweep skip none. They judge every frame
-       that cannot have been requested by the strobe (a held frame before
-       S less hold's 128 ns lead, another frame before its last beat
-       entered, or before an instant the test saw on ``m_eth``), and
-       check one that may have been chosen earlier against the old list.
+   * - frame chosen before a change request
+     - None. A frame chosen up to 5 clocks after the change request, or
+       after an entry write to the pending list, is not judged against
+       the new list, but the 8,192 ns margin is longer than the longest
+       frame, so it must leave the wire before the switch. The gates
+       tests added with gates_request_sweep find every frame that may
+       have been chosen by the strobe (a held frame from S less hold's
+       128 ns lead, another frame from its last beat, or from an instant
+       the test saw on ``m_eth``) and fail it if it is still on the wire
+       at the switch.
    * - APB write of ENABLE
      - It acts in the clock after the strobe. Frames on the wire then, and
        frames that start within 288 ns after it, may have been committed
@@ -669,8 +698,7 @@ frames that touch one. These are the only allowances it makes:
      - After a stall of the MAC model (random or disabled ``tready``)
        within 4,096 clocks, a frame may end past the close. Only its start
        is checked then.
-   * - entry shorter than 6 clocks, or an entry write too late for a
-       pending switch's run table
+   * - entry shorter than 6 clocks
      - The list is not checked while it is in force.
 
 ``wait_gate_switch`` polls QBV_STATUS and requires CHANGE_PENDING to fall
@@ -827,13 +855,13 @@ tests are hop_constant_delay (264 s) and hop_time_changes (216 s).
        list's window, four sent before or across a switch
    * - gates_request_sweep
      - pass
-     - run with ``--only`` once egate paused selection after a change:
-       with the request at any clock before X, the waiting frame in the
-       closing case waits for the new list's window 2 us after the switch
-       (for example 8,000, 7,000 and 6,000 bytes with the request 3, 2
-       and 1 clocks before X start 2,070 ns after W). Before that change
-       those three frames started 97 ns after X and ran up to 2,423 ns
-       into the closed gate
+     - with the 8,192 ns margin every frame B starts 97 ns after X. With
+       the request within 12 clocks of X, B leaves the wire before the
+       switch whichever side of X the request falls (29 of 60 points may
+       have chosen B before it). With the request 2.5 to 7 us ahead and a
+       closing list, B of 6,000 to 9,212 bytes waits and starts 2,058 to
+       2,060 ns after W, and with an open list it starts at once and
+       crosses W. The 8,000-byte B of the 1 us point fits before W
    * - gates_entry_sweep
      - pass
      - run with ``--only``: the same with the entry write, and the frame
@@ -999,13 +1027,13 @@ hop_seq_wrap``).
        equal to the plan and to the model, in 51,478 cycles
    * - hop_seq_wrap
      - pass
-     - 66,000 frames and one wrap of A's number. Within 40 numbers of the
-       wrap the modem duplicated 21 frames, cut 4 copies and flagged 6. B
-       dropped 17 duplicates, 6 modem errors and 4 runts, counted 6 gaps
-       (the model 6), and released 65,994 frames (one for every frame of
-       which a whole copy arrived) in A's order, all on an idle port
-       within 1 cycle of S. 1,821,718 cycles, 9 to 12 minutes on the
-       shared machine
+     - 66,000 frames back to back at 10 Gb/s and one wrap of A's number.
+       Within 40 numbers of the wrap the modem duplicated 21 frames, cut 4
+       copies and flagged 6. B dropped 17 duplicates, 6 modem errors and 4
+       runts, counted 6 gaps (the model 6), and released 65,994 frames (one
+       for every frame of which a whole copy arrived) in A's order, at
+       most 2 cycles after S while ``m_eth`` ran at line rate. 1,636,022
+       cycles
 
 reset_held and corner_sorter_equal also pass with seeds 2 and 3, and
 seq_wrap_window with seed 2. Run against a copy of the window model that
@@ -1015,12 +1043,10 @@ that the block sends and the model drops, the planned totals against the
 model's (3 duplicates, 35 out-of-window frames, no gap and 4 resyncs), and
 the block's counters against the model's.
 
-hop_seq_wrap spaces A's frames 74.6 ns apart (9 Gb/s) instead of 67.2 ns.
-The MAC source model starts each frame on the first clock edge after the
-previous one's wire time, a 60-byte frame every 25 cycles, and the MAC
-sink model raises ``tready`` one clock after that edge, a frame every 26
-cycles. At 10 Gb/s B's release delay therefore grew by a cycle a frame,
-past its bound of 2,662 cycles after about 2,660 frames.
+hop_seq_wrap sends at the full 10 Gb/s, a 60-byte frame every 24.19
+cycles, now that both MAC models keep their wire schedule between clock
+edges. B's egress keeps up with it, so the release delay stays within 2
+cycles over all 66,000 frames.
 
 The random step tests were run alone with seed 1 (``python3
 dv/run_tests.py --list dv/top/tests.list --only NAME``), and again with
