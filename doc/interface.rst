@@ -147,6 +147,49 @@ with its fields in network byte order.
      - CRC-16/CCITT-FALSE over bytes 0 to 13 (polynomial 0x1021, initial
        value 0xFFFF, no reflection, no final XOR)
 
+Priority toward the radio
+-------------------------
+
+Frames that compete for ``m_radio`` leave by strict priority of their
+traffic class (class 7 first), and frames of one class leave in the order
+of their tlast on ``s_eth``. A frame takes part in this from at most 29
+cycles after its tlast beat is taken on ``s_eth``. From that cycle on, no
+frame of a lower class is selected ahead of it. It can still follow at
+most four frames that were selected before that cycle, because the block
+reads up to three frames ahead of the port and the one in front of them
+may be waiting on ``m_radio_tready`` with its last beat. A frame counts as
+taken out of that lookahead as soon as its last beat is presented, so how
+long the modem stalls that beat does not matter.
+
+The 29 cycles are the sum of the worst cases of the units on the path:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Step
+     - Cycles, at most
+   * - tlast taken on ``s_eth`` to the decision at the buffer (parse)
+     - 4
+   * - Frame end waiting for the admission slot (bufm)
+     - 15
+   * - Last beat to ``bufm_commit_valid`` (bufm)
+     - 6
+   * - Commit port held by a queue selection (stamp)
+     - 1
+   * - Commit to eligible for selection (stamp)
+     - 3
+   * - Total
+     - 29
+
+In the ``e2r_path`` test the path takes 11 or 12 cycles. A testbench can
+check priority at every frame X that leaves ``m_radio``. Take the tlast
+handshake of the frame that left four places before X. No frame of a
+higher class than X whose ``s_eth`` tlast was taken more than 29 cycles
+before that handshake may still be waiting. For example, if the frame
+four places back left in cycle 1,000, every frame of a higher class with
+its tlast in cycle 970 or earlier must have left before X.
+
 Reset and start-up
 ------------------
 

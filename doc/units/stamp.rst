@@ -82,13 +82,18 @@ write, because the tail of an empty queue is stale and its cell may
 already belong to another queue.
 
 A dequeue (a selection) happens when no request is waiting, fewer than
-three frames are in flight (selected but not yet fully sent), and some
-queue is eligible, which means not empty and not waiting for a link read.
-It takes the highest eligible class, loads the head cell into the request
-register and reads the head's link from the RAM. If the head was also the
-tail the queue becomes empty. Otherwise the queue waits one cycle and takes
-the link as its new head. The request register holds ``req_valid`` and
-``req_head`` until bufm takes them.
+three frames are in flight, and some queue is eligible, which means not
+empty and not waiting for a link read. It takes the highest eligible
+class, loads the head cell into the request register and reads the head's
+link from the RAM. If the head was also the tail the queue becomes empty.
+Otherwise the queue waits one cycle and takes the link as its new head.
+The request register holds ``req_valid`` and ``req_head`` until bufm takes
+them.
+
+A frame is in flight from its selection until its last trailer beat is
+loaded into the output register. It stops counting there and not at the
+modem's handshake, so while ``m_radio_tready`` is low on that beat the
+next frame can already be selected.
 
 Trailer
 ^^^^^^^
@@ -189,9 +194,10 @@ Priority and latency
 Priority is decided at selection. A frame committed in cycle t is eligible
 from cycle t + 2, or t + 3 if a selection used the RAM port in cycle t + 1,
 and any selection from then on takes it before every frame of a lower
-class. A frame of the highest class can therefore wait behind at most three
-frames selected earlier (at most one of them already on the radio port).
-Within a class, frames leave in commit order.
+class. A frame of the highest class can therefore wait behind at most four
+frames selected earlier: one whose last beat is waiting on the radio port
+and three that have not started. Within a class, frames leave in commit
+order.
 
 .. list-table::
    :header-rows: 1
