@@ -113,9 +113,10 @@ Ethernet to radio
    must be the oldest of its class. The trailer must carry the tuser
    timestamp, the next sequence number of the stream (0 for stream
    0xFFF), the stream index, version 1 and a correct CRC-16/CCITT-FALSE.
-   Stamp selects a frame only while fewer than three are in flight, so a
-   frame of a higher class committed 16 cycles before the frame three
-   places earlier had left must not be overtaken.
+   A frame follows at most four frames selected earlier, so a frame of a
+   higher class whose tlast came more than 29 cycles before the frame four
+   places earlier had left must not be overtaken (the interface's priority
+   bound).
 
 Radio to Ethernet
    The model applies the radio precedence through the sequence window and

@@ -17,7 +17,7 @@ class abt_e2r_board;
   int unsigned maybe_dropped;
   int unsigned received;
   int unsigned checked_bytes;
-  int unsigned priority_margin = 16;
+  int unsigned priority_margin = 29;
   int protect_class = -1;
   longint unsigned sent_frames;
   longint unsigned jumbo_frames;
@@ -171,12 +171,12 @@ class abt_e2r_board;
     end else void'(queues[c].pop_front());
     retire(e);
 
-    // Strict priority. Stamp selects a frame only when fewer than three are in flight, so
-    // this frame was selected after the one three places earlier had left; a higher class
-    // committed before that must not be overtaken.
-    if (recent_last_cycles.size() >= 3) begin
+    // Strict priority. A frame follows at most four frames selected earlier, so it was
+    // selected after the one four places earlier had left; a higher class whose tlast came
+    // more than the interface's 29 cycles before that must not be overtaken.
+    if (recent_last_cycles.size() >= 4) begin
       longint unsigned selected_after;
-      selected_after = recent_last_cycles[recent_last_cycles.size() - 3];
+      selected_after = recent_last_cycles[recent_last_cycles.size() - 4];
       for (int k = c + 1; k < 8; k++) begin
         foreach (queues[k][i]) begin
           if (queues[k][i].fate == FateSend && queues[k][i].commit_cycle + priority_margin < selected_after) begin
@@ -188,7 +188,7 @@ class abt_e2r_board;
       end
     end
     recent_last_cycles.push_back(f.last_cycle);
-    if (recent_last_cycles.size() > 3) void'(recent_last_cycles.pop_front());
+    if (recent_last_cycles.size() > 4) void'(recent_last_cycles.pop_front());
 
     if (f.len() != e.len + 16) begin
       abt_log::error($sformatf("%s uid %0d length", name, uid), $sformatf("%0d", e.len + 16), $sformatf("%0d", f.len()));
