@@ -12,12 +12,9 @@ same block sits at both ends of the hop.
 
 This version is not released as 1.0. Three of the eight units (abt_tbase,
 abt_parse and abt_csr) have passed layout sign-off, abt_stamp misses it on
-hold by 12.6 ps, and the other four have not been laid out. The known
-issues below also include radio frames dropped for want of room while hold
-handles forward steps that add up to a wheel turn or more, a frame chosen
-just before a Qbv change request that can run up to about 3.3 us into a
-gate the new list closes, and a run of four quick forward steps that the
-hold design still leaves able to release a held frame about 2 ms late.
+hold, and the other four have not been laid out. The full-size synthesis
+figures predate the latest changes to bufm, hold, egate and tbase. The
+known issues below list these and the other open points.
 
 ```
              +-------------------- eth-to-radio path ---------------------+
@@ -50,15 +47,21 @@ hold design still leaves able to release a held frame about 2 ms late.
 - Timing wheel of 2,048 slots of 256 ns with slot lists in SRAM, a
   16-entry exact-time sorter, schedule time that never runs backward,
   offset records kept by release time across backward steps, and a sweep
-  queue that keeps admission going after a giant forward step. A forward
-  step of any size that comes while an earlier one is handled waits, and
-  the waiting steps are summed, so they are taken up as loader lag or, once
-  they reach two turns, as one giant step. A frame that such steps catch in
-  admission is released once, as a late frame.
+  queue that keeps admission going after a giant forward step.
+- Time steps and loads applied one at a time. A written step or load waits
+  in the time base until hold has taken up the one before and egate's
+  remainder engine is idle (at most 13,500 cycles), STATUS.STEP_PENDING is
+  set meanwhile, a second one written while one waits is refused with
+  `pslverr`, and a load is applied as its value plus the time it waited.
+- Committed frames wait in bufm in a list linked through a next-frame RAM,
+  so a stall downstream never drops a frame. A frame is dropped as no
+  buffer only when its class has no cells left within its quota.
 - Eight egress queues with strict priority and a 64-entry double-buffered
   gate control list in a small RAM. After a time step or a list switch the
   running entry is found in three clocks by a two-level lookup (every
-  eighth entry end in flops, then one row of eight from a RAM). The length-based
+  eighth entry end in flops, then one row of eight from a RAM). A list
+  change switches at least 8,192 ns after its request, longer than the
+  longest frame on the wire. The length-based
   guard band looks ahead to a pending list switch, selection pauses for
   five clocks after a list change, a step or the list being enabled, so
   every frame chosen later is judged against the new values, a window that
@@ -171,22 +174,16 @@ they set one.
 
 These stand as of this version. Each is a line and a reason.
 
-- hold takes forward steps one at a time. Steps that come while an earlier one is still being handled and add up to a wheel turn close admission until that sweep, its queue and the sorter are done, and `seq_hold` stays low until then (3,694 cycles in hold_turn_steps_order). Radio frames then fill bufm's commit FIFO and are dropped as no buffer although cells are free (steps_epoch_alias: 24 frames, and 26 more dropped as late). Such steps are far larger than the 100 us steps of the requirements' fourth use case.
-- hold counts the forward steps since its loader last caught up and takes a turn step up as a step of two turns once they reach two turns (hold_ahead_steps). Waiting steps whose second sum stays under a turn are still taken up as lag, so two steps just under a turn that start a lag sweep and two more that wait in it can carry schedule time four turns past a held frame's key, and that frame would leave about 2 ms late. doc/units/hold.rst states the limit, and no test reaches it.
-- hold makes the late test once, at admission. A frame that waits behind a sweep, or two when a second turn step waits, can be released later than LATE_TOLERANCE and is counted as a late release, not as a late drop. doc/units/hold.rst states the bound.
+- hold makes the late test once, at admission. A frame that waits behind a sweep and its queue after a giant step can be released later than LATE_TOLERANCE and is counted as a late release, not as a late drop. doc/units/hold.rst states the bound.
 - The hold sorter key drops the fraction bits of S, so frames due in the same nanosecond leave in insertion order.
 - The hold proofs are bounded at depth 28, and no frame reaches egate before step 28, so exactly-once at egate and never-early are not exercised by a proof. A full turn, the end of a sweep and the queue's admission are reached only in `make formal-long`, at steps 37 to 39. Every engine tried slowed to minutes a step from step 28. The proofs assume egate is always ready.
 - The bufm proof is bounded (depth 24 in `make formal`, 30 in `make formal-long`). abc pdr on the joined property stayed undecided after 18 minutes of CPU time, so `make formal-long` fails on it.
 - The hold pipeline model in `make model` runs with two frames, one backward step and up to two forward steps, the second of 1.25 turns while the first is still being handled. Its long configurations with steps under a turn at any time (hold_pipeline_substeps, hold_pipeline_wait) end in a due frame left idle, because the model lacks the count of steps since the loader caught up, and it has not been shown which of them the count closes. The records configuration reaches two live records and the floor with no forward step.
-- bufm's commit port passes at most one frame every three cycles. When the next unit stalls again within about 12 cycles of a stall, a frame can be dropped for a full commit FIFO that a FIFO of whole descriptors would have taken.
-- A frame whose bufm request is raised in the clock of a Qbv change request or a pending entry write, or earlier, was chosen before the request and is not judged against the new list. The switch comes at least 4,096 ns after the request, so such a frame over 4,936 bytes can run into a gate that the new list closes (egate_switch_request: 14 of 28 such frames). A switch margin longer than the longest frame (8,192 ns) would remove this. It was tried and left out because the gate tests are built around the 4,096 ns margin.
 - egate's guard band assumes that the MAC takes beats at 10 Gb/s pace. With a bursty MAC a frame can end a few ns after its gate closes.
-- egate requests the next frame only once the current one has under 12 beats left, so 60-byte frames have about 15% margin over line rate at egress, and held frames spaced closer than a 10 Gb/s MAC would deliver them start up to 10 cycles late.
+- Held frames spaced closer than a 10 Gb/s MAC would deliver them were measured to start up to 10 cycles late before egate began frames with 4 staged beats instead of 8. egate_line_rate shows that back-to-back 60-byte frames now keep pace with a 10 Gb/s MAC, but the delay of such closely spaced held frames has not been measured again.
 - The scheduled reservation of 1,612 cells leaves 2 cells to spare in hop_sched_bunch (model peak 1,610). Scheduled frames bunched behind two jumbos in a row at the sending end, or more than 2 Gb/s of scheduled traffic, are not covered.
-- The top-level model lets held frames that arrive while hold may stall admission after a turn step be dropped as no buffer, so a frame lost in such a window is not flagged. It also takes a sequence decision's time at the frame's arrival, a few cycles before the block does, so seq_timeout_load keeps every frame at least 3 us from a timeout slice boundary.
+- The top-level model takes a sequence decision's time at the frame's arrival, a few cycles before the block does, so seq_timeout_load keeps every frame at least 3 us from a timeout slice boundary.
 - Counter saturation is checked only in the csr unit testbench (SEQ_GAP). The stamp's 16-bit sequence wrap is reached at the top level only by hop_seq_wrap in `make test-long` (about 10 minutes), because software has no way to start a stream's number near the wrap. CI covers the receiving window across the wrap (seq_wrap_window) and the stamp unit's wrap (stamp_seq_wrap). No top-level test reaches 2^32 events.
-- The MAC sink model takes a 60-byte frame every 26 cycles, one more than the MAC source model gives at 10 Gb/s, so minimum frames at the source's full rate back up at egress in the testbench. hop_seq_wrap runs its source at 9 Gb/s.
-- The top-level model allows frames to be refused as no buffer for two sweeps after any forward step during a sweep, and for the rest of a walk after a step during one, so a frame lost in such a window is not flagged.
 - A coverage build can take a different random path from a plain build of the same test, so a test must pass on both. `make test` runs the coverage builds and the mutants run the plain ones.
 - The Ethernet stream CAM is about 120,000 cells.
 - abt_egate is 54,442 cells alone, past the 40,000 cells one layout run takes here. Most of it is the eight per-class close, time-left and run datapaths and the 24-beat staging FIFO.
