@@ -77,8 +77,9 @@ pnr:
 gates:
 	bash dv/gate/run.sh
 
+# With JOBS=N, N mutants at once, each running its tests one at a time
 mutants:
-	python3 dv/mutants/run_mutants.py
+	python3 dv/mutants/run_mutants.py $(if $(JOBS),--jobs $(JOBS) --test-jobs 1)
 
 clean:
 	rm -rf $(BUILD)

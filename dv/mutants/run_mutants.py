@@ -13,6 +13,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 MUTANTS = ROOT / "dv" / "mutants"
 WORK = ROOT / "build" / "mutants"
 EQUIVALENT = set()
+TEST_JOBS = []
 
 
 def read_tsv(path):
@@ -65,7 +66,7 @@ def run(row):
 
     result = subprocess.run(
         [sys.executable, "dv/run_tests.py", "--list", tests_list(row["unit"]), "--only",
-         *row["test"].split(",")],
+         *row["test"].split(","), *TEST_JOBS],
         cwd=copy, capture_output=True, text=True)
     (WORK / f"{row['id']}.log").write_text(result.stdout + result.stderr)
     if "BUILD FAILED" in result.stdout:
@@ -78,10 +79,14 @@ def run(row):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--all", action="store_true", help="run every row, landed or not")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=4, help="mutants at once")
+    parser.add_argument("--test-jobs", type=int,
+                        help="builds and simulations at once for each mutant (dv/run_tests.py --jobs)")
     parser.add_argument("--only", nargs="*", help="run only these rows")
     args = parser.parse_args()
 
+    if args.test_jobs:
+        TEST_JOBS.extend(["--jobs", str(args.test_jobs)])
     rows = read_tsv(MUTANTS / "table.tsv")
     EQUIVALENT.update(r["id"] for r in read_tsv(MUTANTS / "equivalent.tsv"))
     landed = {word for line in (MUTANTS / "landed.txt").read_text().splitlines()

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Equivalence proof of one mutant: dv/mutants/eqy/run_eqy.sh <id>
 # Gold is rtl/ as it is, gate is rtl/ with the table row applied; the
-# proof passes only if eqy reports every partition equivalent.
+# proof passes only if eqy reports every partition equivalent. EQY_JOBS sets
+# the partitions proved at once (3 by default).
 set -euo pipefail
 cd "$(dirname "$0")/../../.."
 id=$1
@@ -37,7 +38,7 @@ diff -r "$work/gold/rtl" "$work/gate/rtl" || true
 
 # Proof
 cd "$work"
-if timeout 3000 eqy -f -j 3 -d run "$config" >eqy.log 2>&1 && grep -q "Successfully proved designs equivalent" eqy.log; then
+if timeout 3000 eqy -f -j "${EQY_JOBS:-3}" -d run "$config" >eqy.log 2>&1 && grep -q "Successfully proved designs equivalent" eqy.log; then
   echo "PASS $id equivalent (see ${work#$OLDPWD/}/eqy.log)"
 else
   tail -20 eqy.log
