@@ -1256,3 +1256,274 @@ extra and do not count.
 
 The three gate cover points are printed by every test, and the gate tests
 fail when one they name stays at zero.
+
+Mutants
+-------
+
+We plant one-line faults in the RTL to check that the unit tests see
+them. ``dv/mutants/table.tsv`` holds one row per fault: the unit, the file
+and line, the class (control or data), the old and the new text, and the
+unit tests expected to catch it. ``dv/mutants/draw_mutants.py`` drew the
+first 30 lines with ``shuf`` from a fixed seed, 15 in control logic and 15
+in data paths. A line counts as control when it holds a condition or a
+valid, ready, state, last, commit, grant, full, empty, done or drop name.
+Each drawn line gets the first operator of a fixed list that matches it,
+for example ``==`` becomes ``!=``, ``&&`` becomes ``||``, ``1'b0`` becomes
+``1'b1`` and a leading ``!`` is dropped.
+
+The table is committed before any run. A row leaves it only when its
+fault does not build or its line is gone, and later draws only add rows.
+Every row must be killed or proved equivalent, and at most two rows may
+be waived, each with its reason in ``dv/mutants/waivers.tsv``.
+
+Running the table
+~~~~~~~~~~~~~~~~~
+
+``make mutants`` runs ``dv/mutants/run_mutants.py`` over the rows of the
+units in ``dv/mutants/landed.txt``, which now lists all eight. For each
+row it copies the tree to ``build/mutants/<id>``, replaces the line and
+runs the row's tests from the unit's ``tests.list`` on plain builds. The
+line is taken at its number or, when the text there differs, where the
+old text appears exactly once in the file, so a row follows its line
+when code above it moves. A row is killed when at least one of its tests
+fails. A test that runs into its wall-clock limit also fails, so we read
+the first error of every killed row in its test logs, which are kept
+under ``build/mutants/<id>/build/sim/logs``.
+
+Rows listed in ``dv/mutants/equivalent.tsv`` are not simulated.
+``dv/mutants/eqy/run_eqy.sh`` proves with eqy that the unit with the
+fault matches the unit without it, using ``dv/mutants/eqy/<id>.eqy``,
+whose header gives the argument. The proof passes only when eqy reports
+every partition equivalent within 50 minutes.
+
+With ``JOBS=N``, ``make mutants`` runs N rows at once, each with its tests
+one after another. Without it, four rows run at once, each with as many
+simulations as there are CPUs. ``EQY_JOBS`` sets the number of partitions
+eqy proves at once (3 by default).
+
+Changes to the table
+~~~~~~~~~~~~~~~~~~~~
+
+m13 left the table when the admission pipeline's busy term of
+``abt_hold_admit.sv`` was removed, and m31 was drawn in its place. When
+steps began to wait in tbase and bufm gained its commit queue, no row's
+line was removed. Thirteen rows (m02, m03, m05, m07, m10, m11, m15, m16,
+m20, m21, m25, m29 and m31) moved with their text unchanged and now give
+their new line numbers.
+
+Three rows were added on the new logic. Each line was picked from those
+that ``draw_mutants.py`` accepts, and each got the first operator that
+matches it, as a draw would.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 62
+
+   * - Row
+     - Line
+     - Fault
+   * - m32
+     - ``abt_hold.sv:318``
+     - ``hold_tbase_ready`` is high whenever the list engine has settled,
+       even while the records or an earlier step event are still being
+       taken up or tbase is busy.
+   * - m33
+     - ``abt_csr_time.sv:87``
+     - The pending term of the refusal only counts together with a load
+       strobe, so a step or load written while one waits in tbase is
+       accepted. The strobe terms were not chosen, because they are high
+       only in the cycle after a committing write, which the next APB
+       access never reaches.
+   * - m34
+     - ``abt_bufm_commit.sv:68``
+     - The commit queue reads the next-frame RAM whenever two or more
+       frames are queued, even when the frame behind the front one is
+       already known or a read is in flight, and a read can then fall in
+       the cycle of a push.
+
+Results
+~~~~~~~
+
+``EQY_JOBS=1 make mutants JOBS=3`` was last run on the current RTL, on an
+8-core machine shared with other jobs, and took 44 minutes. Of the 33
+rows, 27 were killed and 6 were proved equivalent. None survived and none
+is waived.
+Every kill came from a check of the testbench, a bound checker or a
+cycle watchdog, never from a wall-clock limit or a failed build. Before
+the run, the 34 tests that the table names passed on the RTL without a
+fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 8 27 17 41
+
+   * - Row
+     - Unit
+     - Line
+     - Change
+     - Result
+   * - m01
+     - parse
+     - ``abt_parse_trailer.sv:43``
+     - ``1'b0`` to ``1'b1``
+     - killed by parse_radio_directed, parse_radio_random
+   * - m02
+     - egate
+     - ``abt_egate_select.sv:96``
+     - ``||`` to ``&&``
+     - killed by egate_guard, egate_release, egate_sync
+   * - m03
+     - csr
+     - ``abt_csr.sv:378``
+     - ``1'b0`` to ``1'b1``
+     - killed by csr_errors, csr_staged, csr_counters, csr_irq, csr_random
+   * - m04
+     - bufm
+     - ``abt_bufm_read_beat.sv:104``
+     - ``+`` to ``-``
+     - killed by bufm_random, bufm_jumbo, bufm_nobuf
+   * - m05
+     - hold
+     - ``abt_hold_admit.sv:583``
+     - ``!`` removed
+     - killed by hold_random, hold_forward_step, hold_backward_step, hold_record_case
+   * - m06
+     - egate
+     - ``abt_egate_tx.sv:381``
+     - ``1'b1`` to ``1'b0``
+     - killed by egate_priority, egate_gates, egate_guard, egate_release, egate_sync
+   * - m07
+     - tbase
+     - ``abt_tbase.sv:441``
+     - ``||`` to ``&&``
+     - killed by tbase_model
+   * - m08
+     - egate
+     - ``abt_egate_tx.sv:303``
+     - ``1'b0`` to ``1'b1``
+     - equivalent (eqy)
+   * - m09
+     - egate
+     - ``abt_egate_tx.sv:331``
+     - ``!=`` to ``==``
+     - killed by egate_priority, egate_gates, egate_guard, egate_staging
+   * - m10
+     - bufm
+     - ``abt_bufm_admit.sv:168``
+     - ``&&`` to ``||``
+     - killed by bufm_random, bufm_jumbo, bufm_nobuf
+   * - m11
+     - egate
+     - ``abt_egate_select.sv:136``
+     - ``&&`` to ``||``
+     - killed by egate_priority, egate_gates, egate_guard, egate_release, egate_sync
+   * - m12
+     - parse
+     - ``abt_parse.sv:445``
+     - ``&&`` to ``||``
+     - equivalent (eqy)
+   * - m14
+     - stamp
+     - ``abt_stamp.sv:511``
+     - ``1'b0`` to ``1'b1``
+     - killed by stamp_traffic
+   * - m15
+     - egate
+     - ``abt_egate_select.sv:177``
+     - ``1'b0`` to ``1'b1``
+     - killed by egate_priority, egate_gates, egate_guard, egate_release, egate_sync
+   * - m16
+     - bufm
+     - ``abt_bufm_admit.sv:198``
+     - ``||`` to ``&&``
+     - killed by bufm_random, bufm_jumbo, bufm_nobuf
+   * - m17
+     - seq
+     - ``abt_seq.sv:390``
+     - ``|`` to ``&``
+     - killed by seq_random_1, seq_directed
+   * - m18
+     - hold
+     - ``abt_hold_cmp.sv:32``
+     - ``-`` to ``+``
+     - killed by hold_cmp
+   * - m19
+     - parse
+     - ``abt_parse_trailer.sv:90``
+     - ``<`` to ``<=``
+     - equivalent (eqy)
+   * - m20
+     - tbase
+     - ``abt_tbase_accum.sv:69``
+     - ``1'b0`` to ``1'b1``
+     - equivalent (eqy)
+   * - m21
+     - hold
+     - ``abt_hold_list.sv:277``
+     - ``==`` to ``!=``
+     - killed by hold_random, hold_forward_step, hold_backward_step, hold_record_case
+   * - m22
+     - egate
+     - ``abt_egate_tx.sv:410``
+     - ``==`` to ``!=``
+     - killed by egate_staging
+   * - m23
+     - csr
+     - ``abt_csr_config.sv:309``
+     - ``&`` to ``|``
+     - killed by csr_errors, csr_staged, csr_counters, csr_irq, csr_random
+   * - m24
+     - egate
+     - ``abt_egate_runs.sv:276``
+     - ``-`` to ``+``
+     - killed by egate_gates, egate_guard
+   * - m25
+     - hold
+     - ``abt_hold_admit.sv:572``
+     - ``1'b0`` to ``1'b1``
+     - equivalent (eqy)
+   * - m26
+     - csr
+     - ``abt_csr_counter.sv:21``
+     - ``+`` to ``-``
+     - killed by csr_counters, csr_random
+   * - m27
+     - stamp
+     - ``abt_stamp.sv:530``
+     - ``1'b0`` to ``1'b1``
+     - killed by stamp_traffic
+   * - m28
+     - seq
+     - ``abt_seq.sv:603``
+     - ``+`` to ``-``
+     - killed by seq_random_1
+   * - m29
+     - tbase
+     - ``abt_tbase.sv:144``
+     - ``+`` to ``-``
+     - killed by tbase_model
+   * - m30
+     - seq
+     - ``abt_seq.sv:435``
+     - ``<`` to ``<=``
+     - equivalent (eqy)
+   * - m31
+     - hold
+     - ``abt_hold_admit.sv:523``
+     - ``||`` to ``&&``
+     - killed by hold_backward_step, hold_record_case, hold_floor_record
+   * - m32
+     - hold
+     - ``abt_hold.sv:318``
+     - ``&&`` to ``||``
+     - killed by hold_random, hold_forward_step, hold_backward_step, hold_small_steps, hold_ahead_steps
+   * - m33
+     - csr
+     - ``abt_csr_time.sv:87``
+     - ``|`` to ``&``
+     - killed by csr_random, csr_step_pending
+   * - m34
+     - bufm
+     - ``abt_bufm_commit.sv:68``
+     - ``&&`` to ``||``
+     - killed by bufm_random, bufm_jumbo, bufm_nobuf, bufm_commit_hold, bufm_commit_quota

@@ -164,7 +164,7 @@ they set one.
 | abt_top at the layout sizes, synthesized | 199,359 cells, 30 of them macros | | `make gates` |
 | Gate level, reset from X (netlist in Icarus): control outputs known from the third reset cycle, ingress and APB held | 824 checks passed, 56 cycles | every control output known | `make gates` |
 | Gate level, one-block test with traffic both ways (netlist in Verilator) | 43 checks passed, 2,892 cycles, the same as the RTL | passes one top-level test | `make gates` |
-| Mutants of the table | 24 killed, 6 proved equivalent with eqy, 0 waived, of 30 rows | 30 killed, at most 2 waived | `make mutants` |
+| Mutants of the table | 27 killed, 6 proved equivalent with eqy, 0 waived, of 33 rows | 30 killed, at most 2 waived | `make mutants` |
 
 
 ## Known issues
