@@ -48,7 +48,10 @@
   // Kept out of finish(): a loop there clashes with the unnamed blocks of the extern test
   // tasks in Verilator 5.052 (duplicate VARSCOPE)
   function void report_gates();
-    foreach (envs[i]) envs[i].gates.report();
+    foreach (envs[i]) begin
+      envs[i].gates.report();
+      envs[i].tmon.report();
+    end
   endfunction
 
   task require_cover(string point, string test);
