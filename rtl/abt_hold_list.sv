@@ -296,7 +296,10 @@ module abt_hold_list
         slot_wdata = '0;
       end
       OpIdle: begin
-        slot_en = grant_load || (grant_admit && !grant_append && (!admit_stale || stale_ahead)) ||
+        // Every admission that is not a queue append reads its slot entry,
+        // stale or not. OpAdmit decides on whatever the RAM returned last, so
+        // a skipped read would list the frame against another slot's entry.
+        slot_en = grant_load || (grant_admit && !grant_append) ||
             (grant_replay && !queue_first_q.direct);
         if (grant_load) begin
           slot_addr = load_slot_q[SlotW-1:0];

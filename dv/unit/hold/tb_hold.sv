@@ -1314,6 +1314,92 @@ module tb_hold #(
     $display("hold stale_step: frame A stale in admission at the step in %0d of 4 rounds", reached);
   endtask
 
+  // Two frames of one slot, the first already listed and the second in
+  // stage H behind frame C, which waits in the pend register for room in a
+  // full sorter. A forward step just over a turn leaves the loader no more
+  // than a turn behind, so the loader walks instead of sweeping, and the
+  // second frame is admitted stale during the walk. Both must leave once
+  // and in S order.
+  task automatic test_stale_pair();
+    longint unsigned turn;
+    longint unsigned first_slot;
+    longint unsigned pair_slot;
+    longint unsigned slot_ns;
+    int              head_first;
+    int              head_second;
+    int              stale_rounds;
+    int              swept_rounds;
+    int              guard;
+    bit              swept;
+    turn           = 64'(NumSlots) * 256;
+    cfg.slot_limit = 4'd8;
+    step_window    = 20000;
+    stale_rounds   = 0;
+    swept_rounds   = 0;
+
+    for (int round = 0; round < 4; round++) begin
+      while (!hold_ready) @(posedge clk);
+
+      // First frame of the pair, listed six slots ahead
+      ready_percent = 0;
+      while ((sched_time >> 16) % 256 > 40) @(posedge clk);
+      first_slot = 64'(sched_time >> 24) + 3;
+      pair_slot  = first_slot + 6;
+      send_release(ns80(pair_slot * 256 + 40));
+      head_first = last_head;
+
+      // Fill the output FIFO and the sorter, then C and the second frame
+      for (int i = 0; i < 5; i++) send_release(ns80(first_slot * 256 + 20 + 25 * i));
+      for (int k = 1; k < 3; k++) begin
+        for (int i = 0; i < 9 - k; i++) begin
+          slot_ns = (first_slot + 64'(k)) * 256 + 20 + 25 * i;
+          send_release(ns80(slot_ns));
+        end
+      end
+      while (dut.time_slot != 14'(first_slot + 1) || dut.u_list.lag_behind ||
+             dut.u_list.op_q != 3'd1)
+      @(posedge clk);
+      send_release(ns80((first_slot + 2) * 256 + 240));
+      send_release(ns80(pair_slot * 256 + 200));
+      head_second = last_head;
+      while (!(dut.u_admit.h_valid_q && int'(dut.u_admit.h_frame_q.head) == head_second))
+      @(posedge clk);
+
+      // Turn plus 1 to 151 ns, so the loader is 2,047 or 2,048 slots behind
+      step_requests.push_back(ns80(turn + 1 + 50 * round));
+      apply_steps(steps_applied + 1, 0);
+      idle(2);
+      if ((dut.u_admit.h_valid_q && int'(dut.u_admit.h_frame_q.head) == head_second &&
+           dut.u_admit.h_stale_q) ||
+          (dut.u_admit.p_valid_q && int'(dut.u_admit.p_frame_q.head) == head_second &&
+           dut.u_admit.p_stale_q))
+        stale_rounds++;
+      ready_percent = 100;
+
+      // The walk back to schedule time, which must not become a sweep
+      swept = 1'b0;
+      guard = 0;
+      while (!hold_ready && guard < 20000) begin
+        if (dut.u_list.flush_q) swept = 1'b1;
+        @(posedge clk);
+        guard++;
+      end
+      if (swept) swept_rounds++;
+      if (frames.exists(head_first) || frames.exists(head_second)) begin
+        $display("ERROR: stale pair in round %0d expected both frames released seen first %0s",
+                 round, frames.exists(head_first) ? "held" : "released");
+        errors++;
+      end
+    end
+    if (stale_rounds != 4 || swept_rounds != 0) begin
+      $display("ERROR: stale pair expected 4 stale rounds and no sweep seen %0d and %0d sweeps",
+               stale_rounds, swept_rounds);
+      errors++;
+    end
+    $display("hold stale_pair: second frame stale in admission in %0d of 4 rounds, %0d sweeps",
+             stale_rounds, swept_rounds);
+  endtask
+
   // Frames every 10 cycles across forward steps of one and a half and of
   // three turns: admission goes on during the sweeps. Frames admitted in the
   // sweep, the queue and the walk back from the restart slot wait for them.
@@ -1417,6 +1503,7 @@ module tb_hold #(
       "sweep_traffic": test_sweep_traffic();
       "stale_step": test_stale_step(64'(NumSlots) * 256 * 3);
       "stale_lag": test_stale_step(64'(NumSlots) * 384);
+      "stale_pair": test_stale_pair();
       "floor_record": test_floor_record();
       "turn_steps_order": test_turn_steps_order();
       "small_steps": test_small_steps();
