@@ -221,9 +221,12 @@ RAM through one arbiter, alternating between the loader and the admission
 when both wait. An admission reads the slot entry and in the next cycle
 drops the frame (overflow), appends it to the slot's list, or, when the
 loader has already passed the slot, inserts it straight into the sorter and
-counts it. A load reads the entry, marks it loaded and then walks the list
-into the sorter, one frame a cycle. Because the two never interleave, an
-insert and a load of the same slot always see each other's result.
+counts it. Every admission reads the entry, a stale one too, because the
+next cycle decides on whatever the RAM returned last. Only an append to the
+sweep queue (see below) reads nothing. A load reads the entry, marks it
+loaded and then walks the list into the sorter, one frame a cycle. Because
+the two never interleave, an insert and a load of the same slot always see
+each other's result.
 
 The loader loads slot k while slot k-1 is current, so a slot is in the
 sorter at least half a slot before its first frame is due. After a forward
@@ -272,8 +275,12 @@ straight into the sorter, and otherwise it is admitted into its slot like
 any other queued frame. While stale frames of the queue go into the
 sorter, the sorter head waits, so that they leave in S order among
 themselves. Outside a sweep a stale frame in range of the loader is
-admitted like any other frame, so the walk puts it in order, and one out of
-range goes straight into the sorter.
+admitted like any other frame, against its own slot entry, and the walk
+puts it in order. One out of range goes straight into the sorter. For
+example, a step of a turn plus 100 ns leaves the loader 2,047 or 2,048
+slots behind, so it walks rather than sweeps. A frame that waited in
+admission across the step and whose slot lies a few slots past the loader
+is appended behind the frames already listed there.
 
 After a giant step the keys of the frames held before it may alias into
 the future, so the sweep and the drain that follows it release every sorter
@@ -808,7 +815,7 @@ registered and a clocked assertion is reported a step late.
    * - ``steps``
      - ``make formal``
      - BMC, steps both ways, depth 33
-     - Pass. 159 s, 211 s wall
+     - Pass. 176 s, 268 s wall
    * - ``cover``
      - ``make formal``
      - Cover, depth 33
@@ -850,29 +857,27 @@ first two releases after a forward step but not the third release. From
 step 31 on, each step about doubles the time of the proof. ``steps_deep``
 took 437 s of CPU time for the steps up to 33, so at that rate depth 37
 takes about an hour and a half, more than the hour that ``make
-formal-long`` allows. Once the fault below is fixed, the deep tasks may
-therefore end in a time-out, which counts as a failure. What lies past
-depth 33 (the third release, a full turn, the end of a sweep, the queue's
-admission and the offset records' values) rests on the witnesses and on
-the unit tests, which check every S against the reference model.
+formal-long`` allows. The deep tasks may therefore end in a time-out,
+which counts as a failure. What lies past depth 33 (the third release, a
+full turn, the end of a sweep, the queue's admission and the offset
+records' values) rests on the witnesses and on the unit tests, which check
+every S against the reference model.
 
-The deep tasks find a frame that is never released. In ``steps_deep``
+The deep tasks found a frame that was never released. In ``steps_deep``
 frames 0 and 1 arrive in cycles 12 and 15 with S in slot 2, a slot or two
 ahead of schedule time. A step of +65 ns, just over a turn, is committed in
 cycle 24 and shows in cycle 26. It leaves the loader 8 slots behind, which
 is not more than a turn, so no sweep starts, but frame 1, still in
-admission, is marked stale.
-Frame 0 is appended to slot 2 in cycle 25. Outside a sweep the list engine
-reads the slot entry only for a frame that is not stale, so frame 1 is
-admitted against the entry read for an earlier operation, and in cycle 30
-it starts a new list in slot 2 that leaves frame 0 out. The walk of slot 2
-then finds only frame 1, which leaves in cycle 33 ahead of frame 0
-(``a_release_order`` at step 34), and frame 0 stays in the unit. A step of
-one to two turns that leaves the loader no more than a turn behind, with a
-frame in admission, is enough. The deep tasks fail until the unit is
-fixed.
+admission, is marked stale. Frame 0 is appended to slot 2 in cycle 25. The
+list engine then read the slot entry only for a frame that was not stale,
+so frame 1 was admitted against the entry read for an earlier operation,
+and in cycle 30 it started a new list in slot 2 that left frame 0 out. The
+walk of slot 2 found only frame 1, which left in cycle 33 ahead of frame 0
+(``a_release_order`` at step 34), and frame 0 stayed in the unit. Every
+admission other than a queue append now reads its slot entry, and
+``hold_stale_pair`` builds the same case at 2,048 slots.
 
-The proof found one earlier fault, since fixed. The due test once compared
+The proof found one other fault, since fixed. The due test once compared
 whole nanoseconds with "at or below", so with schedule time standing still
 a frame could reach egate up to 1 ns before S less the lead time. The test
 is now "below".
@@ -958,6 +963,11 @@ less than four turns behind it.
        that lands while frame A waits in the pend register for room in a
        full sorter, with egate stalled, and frame B waits in stage H. A must
        be marked stale at the step.
+   * - ``hold_stale_pair``
+     - two frames with S in one slot, the first listed and the second held
+       in stage H behind a frame that waits for room in a full sorter. A
+       step of a turn plus 1 to 151 ns marks the second stale without a
+       sweep. Both must leave once and in S order. Four rounds.
    * - ``hold_ahead_steps``
      - steps of 0.95, 1.95, 0.95 and 0.95 turns written at once and applied
        as soon as ready is high, with frames held. Three rounds.
