@@ -836,8 +836,10 @@ registered and a clocked assertion is reported a step late.
    * - ``order_deep``, ``steps_deep``
      - ``make formal-long``
      - BMC as ``order`` and ``steps``, depth 37
-     - ``steps_deep`` fails at step 34 (a frame lost, see below), after
-       431 s of CPU time, 479 s wall. ``order_deep`` was not run to its end
+     - ``steps_deep`` has no counterexample up to step 35 (3,025 s of CPU
+       time) and then ends in the one-hour time-out, which is a failure.
+       Before the fix below it failed at step 34. ``order_deep`` was not run
+       to its end
    * - ``turn``, ``sweep``, ``replay``
      - ``make formal-long``
      - Witnesses, depth 48 to 52
