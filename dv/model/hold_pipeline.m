@@ -13,18 +13,24 @@ const
   LTSLOT: LT / 2;  -- late tolerance in whole slots, as the restart slot uses it
   MH: 3;           -- max hold, LT + MH <= horizon - 2 slots
   TMAX: 6;         -- last time at which frames arrive or steps come, less forward steps
-  FWDMAX: 2;       -- forward steps in one run
-  TURNMAX: 2;      -- of which a turn or more
-  DESIGN: 1;       -- 1: every forward step waits while an earlier one is handled
-  SUBANY: 0;       -- 1: steps under a turn at any time, 0: only as the first step
+  FWDMAX: 1;       -- forward steps in one run
+  WALKMAX: 1;      -- of which walk steps
+  SMALLMAX: 1;     -- steps just under a turn
+  TURNMAX: 1;      -- turn steps
+  GIANTMAX: 1;     -- giant steps
   BACKMAX: 1;      -- backward steps in one run
+  LATENCY: 8;      -- cycles from the commit of a step to its event
+  EARLY: 0;        -- 1: the event may also come earlier
+  BUSYSTART: 3;    -- cycle after the commit from which busy holds the unit
+  LIVE: 0;         -- 1: check that hold is always ready again, slow
   WALKSTEP: 3;     -- forward step that the loader walks
   SMALLSTEP: 7;    -- forward step just under a turn
-  TURNSTEP: 10;    -- forward step of more than a turn: lag sweep
+  TURNSTEP: 12;    -- forward step of 1.5 turns: lag sweep
   BIG: 4 * NSLOT;  -- two turns: sweep and drain
   TURN: 2 * NSLOT;
   TEND: TMAX + MH + 2;  -- time runs on without arrivals or steps, less forward steps
-  FWDTOP: TURNMAX * BIG + (FWDMAX - TURNMAX) * SMALLSTEP;  -- largest sum of forward steps
+  FWDTOP: WALKMAX * WALKSTEP + SMALLMAX * SMALLSTEP + TURNMAX * TURNSTEP + GIANTMAX * BIG;
+  SWEEPMAX: TURNMAX + GIANTMAX;
 
 type
   tval: 0..TEND + FWDTOP + 2;
@@ -38,12 +44,13 @@ type
   off_t: 0..BACKMAX;
   where_t: enum { Idle, Judged, Pend, Queue, Replay, List, Sorter, Gone, Dropped };
   op_t: enum { OpIdle, OpAdmit, OpLoad, OpWalk, OpFetch, OpCapture, OpDrop };
+  step_t: enum { NoStep, WalkStep, SmallStep, TurnStep, GiantStep, BackStep };
 
   frame_t: record
     loc: where_t;
     r: tval;
     s: tval;
-    st: boolean;     -- judged before a turn step taken up since
+    st: boolean;     -- judged before a turn step or a sweep start
     dq: boolean;     -- queued to go straight into the sorter
   end;
 
@@ -67,14 +74,19 @@ var
   now: tval;
   off: off_t;
   fwd_steps: 0..FWDMAX;
+  walk_steps: 0..WALKMAX;
+  small_steps: 0..SMALLMAX;
   turn_steps: 0..TURNMAX;
+  giant_steps: 0..GIANTMAX;
   fwd_size: 0..FWDTOP;    -- forward steps taken in this run
   back_steps: 0..BACKMAX;
   arrivals: 0..NARRIVE;
-  turn_pulse: boolean;    -- step of a turn or more, seen one cycle later
-  giant_pulse: boolean;   -- step of two turns or more, seen one cycle later
-  fwd_pulse: boolean;     -- forward step of any size, seen one cycle later
-  fwd_part: 0..TURN - 1;  -- its size modulo a turn
+  committed: step_t;      -- step committed by tbase, its event not yet raised
+  commit_age: 0..LATENCY;
+  turn_pulse: boolean;    -- step of a turn or more, seen with the new time
+  giant_pulse: boolean;   -- step of two turns or more
+  fwd_pulse: boolean;     -- forward step of any size
+  event_seen: boolean;    -- step event of any kind, busy still high
   fr: array[fid] of frame_t;
   tab: array[sidx] of entry_t;
   nxt: array[fid] of fptr;
@@ -98,11 +110,6 @@ var
   restart: slotnum;
   sweep_giant: boolean;
   drain: boolean;
-  pending: boolean;        -- step not yet taken up
-  wait_part: 0..TURN - 1;  -- waiting steps modulo a turn
-  wait_turn: boolean;      -- waiting steps add up to a turn or more
-  closed_part: 0..TURN - 1;  -- steps from the one that made wait_turn
-  closed_turn: boolean;      -- and those add up to a turn or more
   q_first: fptr;
   q_tail: fptr;
   q_count: 0..NFR;
@@ -162,19 +169,10 @@ begin
   return off;
 end;
 
--- A turn step is still being handled, so a second one has to wait
-function handling(): boolean;
-begin
-  return flush | q_count != 0 | drain | (hst != 0 & fr[hst].st) | (pend != 0 & fr[pend].st);
-end;
-
--- Release without the due test
+-- Release without the due test, in the sweep and drain of a giant step
 function forced_due(): boolean;
 begin
-  if DESIGN = 0 then
-    return drain | (flush & sweep_giant) | pending;
-  endif;
-  return drain | (flush & sweep_giant) | (pending & wait_turn & closed_turn);
+  return drain | (flush & sweep_giant);
 end;
 
 -- Admitted and not yet released
@@ -410,14 +408,19 @@ begin
   now := 0;
   off := 0;
   fwd_steps := 0;
+  walk_steps := 0;
+  small_steps := 0;
   turn_steps := 0;
+  giant_steps := 0;
   fwd_size := 0;
   back_steps := 0;
   arrivals := 0;
+  committed := NoStep;
+  commit_age := 0;
   turn_pulse := false;
   giant_pulse := false;
   fwd_pulse := false;
-  fwd_part := 0;
+  event_seen := false;
   for f: fid do
     undefine fr[f];
     fr[f].loc := Idle;
@@ -447,11 +450,6 @@ begin
   undefine restart;
   sweep_giant := false;
   drain := false;
-  pending := false;
-  wait_part := 0;
-  wait_turn := false;
-  closed_part := 0;
-  closed_turn := false;
   q_first := 0;
   q_tail := 0;
   q_count := 0;
@@ -480,35 +478,82 @@ begin
   return behind(slot_of(now + 1), load_slot) & head_taken();
 end;
 
--- Forward steps. Without SUBANY a run has one step of any kind and, while
--- the first is handled, one more of 1.25 turns. With SUBANY steps of 0.875
--- turns come at any time, and the second turn step only while the first is
--- handled.
-function step_allowed(dt: 0..6): boolean;
+function stale_waiting(): boolean;
 begin
-  if fwd_steps = FWDMAX | !head_taken() then return false; endif;
-  if SUBANY = 0 then
-    return (dt <= 4 & fwd_steps = 0) | (dt = 3 & back_steps = 0 & handling());
-  endif;
-  return dt = 6 | (fwd_steps = 0 & dt = 2) | (turn_steps = 0 & (dt = 3 | dt = 4)) |
-         (dt = 3 & turn_steps < TURNMAX & back_steps = 0 & handling());
+  return (hst != 0 & stale(hst)) | (pend != 0 & stale(pend));
 end;
 
--- One clock cycle. dt: time (0 stands, 1 advances half a slot, 2 to 4 and 6
--- are forward steps, 5 a backward step); a: arriving frame (0 none) with
--- release time local + rsel - 1; ready: egate takes a frame.
-ruleset dt: 0..6; a: fptr; rsel: 0..2; ready: boolean do
+-- tbase_step_busy as the list engine sees it, registered in the unit
+function step_busy(): boolean;
+begin
+  return (committed != NoStep & commit_age >= BUSYSTART) | event_seen;
+end;
+
+function loader_lags(): boolean;
+begin
+  return dist((cur_slot() + 1) % ABSMOD, load_slot) < ABSMOD / 2;
+end;
+
+-- hold_tbase_ready. The step flags count too, because a step of four turns
+-- or more leaves the loader reading as ahead in the cycle of its event.
+function hold_ready(): boolean;
+begin
+  return !flush & q_count = 0 & !drain & !stale_waiting() & !loader_lags() &
+         !event_seen;
+end;
+
+-- Steps tbase may commit. The loader has caught up, so only the limits of
+-- the run and the head taken by egate remain.
+function step_allowed(kind: step_t): boolean;
+begin
+  if !hold_ready() | committed != NoStep | !head_taken() | now - fwd_size >= TMAX then
+    return false;
+  endif;
+  switch kind
+  case NoStep:
+    return false;
+  case WalkStep:
+    return fwd_steps < FWDMAX & walk_steps < WALKMAX;
+  case SmallStep:
+    return fwd_steps < FWDMAX & small_steps < SMALLMAX;
+  case TurnStep:
+    return fwd_steps < FWDMAX & turn_steps < TURNMAX;
+  case GiantStep:
+    return fwd_steps < FWDMAX & giant_steps < GIANTMAX;
+  case BackStep:
+    return back_steps < BACKMAX;
+  endswitch;
+end;
+
+function act_step(act: 2..6): step_t;
+begin
+  switch act
+  case 2: return WalkStep;
+  case 3: return SmallStep;
+  case 4: return TurnStep;
+  case 5: return GiantStep;
+  else return BackStep;
+  endswitch;
+end;
+
+-- One clock cycle. act: 0 time stands, 1 it moves on half a slot, 2 to 6
+-- tbase commits a step of that kind, 7 the committed step's event comes
+-- early. The event comes LATENCY cycles after the commit at the latest, and
+-- time stands in its cycle. a: arriving frame (0 none) with release time
+-- local + rsel - 1; ready: egate takes a frame.
+ruleset act: 0..7; a: fptr; rsel: 0..MH + 1; ready: boolean do
 rule "cycle"
-  (dt = 0 |
-   (dt = 1 & now - fwd_size < TEND & time_may_advance() & !flush & q_count = 0 & !drain & !pending) |
-   (now - fwd_size < TMAX &
-    ((dt = 1 & fwd_steps = 0) | ((dt >= 2 & dt <= 4) | dt = 6) & step_allowed(dt) |
-     (dt = 5 & back_steps < BACKMAX & (SUBANY = 1 | FWDMAX = 0 | fwd_steps < FWDMAX))))) &
+  (a != 0 | rsel = 0) & (!ready | srt_n > 0) &
+  (act != 1 | !(committed != NoStep & commit_age = LATENCY)) &
+  (act != 7 | (EARLY = 1 & committed != NoStep & commit_age < LATENCY)) &
+  (act < 2 | act > 6 | step_allowed(act_step(act))) &
+  (act != 1 |
+   ((now - fwd_size < TEND & time_may_advance() & !flush & q_count = 0 & !drain) |
+    (now - fwd_size < TMAX & fwd_steps = 0))) &
   (a = 0 | (now - fwd_size <= TMAX & now >= off & now - off + rsel >= 1 &
             ((fr[a].loc = Idle & (a = 1 | fr[a - 1].loc != Idle)) |
              ((fr[a].loc = Gone | fr[a].loc = Dropped) & arrivals < NARRIVE &
-              !(exists g: fid do fr[g].loc = Idle endexists))))) &
-  (a != 0 | rsel = 0)
+              !(exists g: fid do fr[g].loc = Idle endexists)))))
 ==>
 var
   h: fid;
@@ -519,49 +564,23 @@ var
   grant_load, grant_replay, grant_admit: boolean;
   lag: slotnum; lag_behind: boolean;
   force_due, h_move, fetch, trigger, drain_done, lag_turn: boolean;
-  giant_now, turn_now: boolean;
-  stale_waiting, busy, take_now, take_pending, take_up, take_turn, take_giant, defer, hold_head: boolean;
-  part_sum: 0..2 * TURN;
-  cross, judging: boolean;
+  giant_now, turn_now, hold_head, busy: boolean;
+  kind, event: step_t;
 begin
-  -- Signals from the state at the start of the cycle
+  -- Signals at the start of the cycle
   giant_now := giant_pulse;
   turn_now := turn_pulse;
+  busy := step_busy();
   force_due := forced_due();
   fetch := op = OpFetch;
   h_move := hst != 0 & pend = 0 & !fetch;
   lag := dist((cur_slot() + 1) % ABSMOD, load_slot);
   lag_behind := lag < ABSMOD / 2;
   lag_turn := lag_behind & lag > NSLOT;
-  drain_done := drain & srt_n = 0 & q_count = 0 & op = OpIdle &
-                !(hst != 0 & stale(hst)) & !(pend != 0 & stale(pend));
-
-  -- Turn steps are taken up one at a time. One that waits is merged with
-  -- any later ones, and taken up as a giant step.
-  stale_waiting := (hst != 0 & stale(hst)) | (pend != 0 & stale(pend));
-  busy := flush | q_count != 0 | drain | stale_waiting;
-  take_now := turn_now & !pending & !busy;
-  if DESIGN = 0 then
-    take_pending := pending & !busy & srt_n = 0;
-    take_up := take_now | take_pending;
-    take_turn := take_up;
-    take_giant := take_pending | giant_now;
-    defer := turn_now & !take_up;
-  else
-    -- Steps of any size wait while one is handled. Once they add up to a
-    -- turn and then another, they are taken up as a giant step, and
-    -- otherwise as lag.
-    if wait_turn & closed_turn then
-      take_pending := pending & !busy & srt_n = 0;
-    else
-      take_pending := pending & !busy & !fwd_pulse;
-    endif;
-    take_up := take_now | take_pending;
-    take_turn := take_now | (take_pending & wait_turn & closed_turn);
-    take_giant := (take_pending & wait_turn & closed_turn) | giant_now;
-    defer := fwd_pulse & !take_up & (pending | busy);
-  endif;
-  trigger := !flush & q_count = 0 & ((take_turn & take_giant) | (lag_turn & !pending & !defer));
+  drain_done := drain & srt_n = 0 & q_count = 0 & op = OpIdle & !stale_waiting();
+  -- Busy keeps the loader where it is and a lag from starting a sweep, but
+  -- the forward step's own event may start one
+  trigger := !flush & q_count = 0 & (giant_now | (lag_turn & (!busy | fwd_pulse)));
   hold_head := !flush & srt_n < NSORT &
                ((op = OpAdmit & op_drain) | (q_count != 0 & fr[q_first].dq));
 
@@ -569,9 +588,10 @@ begin
   -- of the info RAM go first. While a list is walked, only frames of earlier
   -- slots leave, and while stale frames of the queue go into the sorter the
   -- head waits.
-  -- Egate may stall, but it takes a head that is more than the late
-  -- tolerance and half a slot past its S, because its queues take every frame
-  if srt_n > 0 & (ready | fr[srt[0]].s + LT + 1 < now) & !h_move & !fetch & !hold_head then
+  -- Egate may stall, but outside a giant step's sweep and drain, where time
+  -- stands, it takes a head that is more than the late tolerance and half a
+  -- slot past its S, because its queues take every frame
+  if srt_n > 0 & (ready | (!force_due & fr[srt[0]].s + LT + 1 < now)) & !h_move & !fetch & !hold_head then
     h := srt[0];
     if (force_due | key_due(h)) &
        (op != OpWalk | walk_left = 0 | behind(slot_of(fr[h].s), op_slot)) then
@@ -601,13 +621,13 @@ begin
     if adm & queue_open then
       queueable := stl | dist(k, restart) < NSLOT;
     endif;
-    frozen := drain | q_count != 0 | (pending & (DESIGN = 0 | wait_turn));
+    frozen := drain | q_count != 0;
     ahead := flush & !flush_started & adm & stl & listable;
     sweep_wait := !flush_started & ((hst != 0 & stale(hst)) | (adm & stl));
     if flush then
       want_load := !sweep_wait;
     else
-      want_load := lag_behind & !frozen;
+      want_load := lag_behind & !frozen & !busy;
     endif;
     want_replay := !flush & q_count != 0;
     if adm then
@@ -651,7 +671,7 @@ begin
     elsif grant_admit then
       load_turn := true;
       if queue_open & !ahead then
-        -- append to the sweep queue in one cycle
+        -- Append to the sweep queue in one cycle
         if q_count = 0 then
           q_first := f;
         else
@@ -660,11 +680,7 @@ begin
         q_tail := f;
         q_count := q_count + 1;
         fr[f].loc := Queue;
-        if DESIGN = 0 then
-          fr[f].dq := stl;
-        else
-          fr[f].dq := stl & (sweep_giant | behind(k, restart));
-        endif;
+        fr[f].dq := stl & (sweep_giant | behind(k, restart));
         pend := 0;
       else
         op := OpAdmit;
@@ -706,42 +722,11 @@ begin
     op_flush := false;
   endif;
 
-  -- Turn step taken up, or with DESIGN a sweep started: frames in stage H
-  -- and the pend register are stale
-  if take_turn | (DESIGN = 1 & trigger) then
+  -- Turn step taken up or sweep started: frames in stage H and the pend
+  -- register are stale
+  if turn_now | trigger then
     if hst != 0 then fr[hst].st := true; endif;
     if pend != 0 then fr[pend].st := true; endif;
-  endif;
-  if DESIGN = 0 | SUBANY = 0 | (take_pending & !take_turn) then
-    cover "waiting steps taken up as lag" true;
-  endif;
-  if take_up then
-    pending := false;
-    wait_part := 0;
-    wait_turn := false;
-    closed_part := 0;
-    closed_turn := false;
-  elsif defer then
-    pending := true;
-    if DESIGN = 1 then
-      -- The step that brings the first sum to a turn starts the second
-      cross := false;
-      if !wait_turn then
-        part_sum := wait_part + fwd_part;
-        cross := turn_now | part_sum >= TURN;
-        if cross then wait_part := 0; else wait_part := part_sum; endif;
-      endif;
-      if (wait_turn | cross) & !closed_turn then
-        part_sum := closed_part + fwd_part;
-        if turn_now | part_sum >= TURN then
-          closed_turn := true;
-          closed_part := 0;
-        else
-          closed_part := part_sum;
-        endif;
-      endif;
-      if cross then wait_turn := true; endif;
-    endif;
   endif;
 
   -- Sweep trigger and drain
@@ -750,66 +735,85 @@ begin
     flush_started := false;
     flush_left := NSLOT;
     restart := (cur_slot() + ABSMOD - LTSLOT - 2) % ABSMOD;
-    sweep_giant := take_up & take_giant;
+    sweep_giant := giant_now;
   endif;
   if drain_done then drain := false; endif;
-  if !flush & !trigger & q_count = 0 then sweep_giant := false; endif;
-  if !flush & !trigger & q_count = 0 then undefine restart; endif;
+  if !flush & !trigger & q_count = 0 then
+    sweep_giant := false;
+    undefine restart;
+  endif;
 
-  -- Stage H to the pend register, then a new arrival into stage H, which is
-  -- closed while a turn step waits
+  -- Stage H to the pend register, then a new arrival into stage H, which
+  -- is closed while busy
   if h_move then
     pend := hst;
     fr[pend].loc := Pend;
     hst := 0;
   endif;
-  judging := !pending | (DESIGN = 1 & !wait_turn);
-  if a != 0 & hst = 0 & judging then
+  if a != 0 & hst = 0 & !busy then
     arrive(a, now - off + rsel - 1);
     arrivals := arrivals + 1;
   endif;
 
-  -- Time
-  if dt = 6 | (SUBANY = 0 & dt = 2) | FWDMAX = 0 then
-    cover "step under a turn in a sweep" SUBANY = 0 | flush;
-    cover "step under a turn with a queue" SUBANY = 0 | (!flush & q_count != 0);
-    cover "step under a turn in a drain" SUBANY = 0 | drain;
-    cover "step under a turn while a turn step waits" SUBANY = 0 | pending;
+  -- Commit and event of a step
+  if act >= 2 & act <= 6 then kind := act_step(act); else kind := NoStep; endif;
+  if kind != NoStep then
+    committed := kind;
+    commit_age := 0;
+  elsif committed != NoStep then
+    commit_age := commit_age + 1;
   endif;
+  event := NoStep;
+  if committed != NoStep & (act = 7 | commit_age = LATENCY) then
+    event := committed;
+    committed := NoStep;
+    commit_age := 0;
+  endif;
+  if event != NoStep then
+    assert !flush & q_count = 0 & !drain & !stale_waiting() & !event_seen
+      "step event while one is handled";
+    cover "step event with a frame in admission" hst != 0 | pend != 0;
+  endif;
+
+  -- Time
   turn_pulse := false;
   giant_pulse := false;
-  fwd_pulse := dt = 2 | dt = 3 | dt = 4 | dt = 6;
-  fwd_part := 0;
-  if dt = 1 then
-    now := now + 1;
-  elsif dt = 2 then
+  fwd_pulse := false;
+  event_seen := event != NoStep;
+  switch event
+  case NoStep:
+    if act = 1 then now := now + 1; endif;
+  case WalkStep:
     now := now + WALKSTEP;
     fwd_steps := fwd_steps + 1;
+    walk_steps := walk_steps + 1;
     fwd_size := fwd_size + WALKSTEP;
-    fwd_part := WALKSTEP % TURN;
-  elsif dt = 6 then
+    fwd_pulse := true;
+  case SmallStep:
     now := now + SMALLSTEP;
     fwd_steps := fwd_steps + 1;
+    small_steps := small_steps + 1;
     fwd_size := fwd_size + SMALLSTEP;
-    fwd_part := SMALLSTEP % TURN;
-  elsif dt = 3 then
+    fwd_pulse := true;
+  case TurnStep:
     now := now + TURNSTEP;
     fwd_steps := fwd_steps + 1;
     turn_steps := turn_steps + 1;
     fwd_size := fwd_size + TURNSTEP;
-    fwd_part := TURNSTEP % TURN;
+    fwd_pulse := true;
     turn_pulse := true;
-  elsif dt = 4 then
+  case GiantStep:
     now := now + BIG;
     fwd_steps := fwd_steps + 1;
-    turn_steps := turn_steps + 1;
+    giant_steps := giant_steps + 1;
     fwd_size := fwd_size + BIG;
+    fwd_pulse := true;
     turn_pulse := true;
     giant_pulse := true;
-  elsif dt = 5 then
+  case BackStep:
     back_step();
     back_steps := back_steps + 1;
-  endif;
+  endswitch;
   retire();
 
   -- Without the due test every sorter entry is due
@@ -821,16 +825,18 @@ begin
 end;
 end;
 
--- A finished run starts again, so that only a stuck state stutters
 rule "restart"
   now - fwd_size >= TEND & op = OpIdle & hst = 0 & pend = 0 & srt_n = 0 & q_count = 0 & !flush & !drain &
-  !turn_pulse & !giant_pulse & !fwd_pulse & !pending & (forall f: fid do !held(f) endforall)
+  committed = NoStep & !event_seen & (forall f: fid do !held(f) endforall)
 ==>
 begin
   now := 0;
   off := 0;
   fwd_steps := 0;
+  walk_steps := 0;
+  small_steps := 0;
   turn_steps := 0;
+  giant_steps := 0;
   fwd_size := 0;
   back_steps := 0;
   arrivals := 0;
@@ -941,7 +947,7 @@ invariant "queue count"
 
 -- A unit with nothing to do holds no frame that is due
 invariant "due frame left while the unit is idle"
-  (op = OpIdle & hst = 0 & pend = 0 & !flush & q_count = 0 & !drain & !pending & !turn_pulse &
+  (op = OpIdle & hst = 0 & pend = 0 & !flush & q_count = 0 & !drain & !event_seen & !step_busy() &
    behind((cur_slot() + 1) % ABSMOD, load_slot) & (srt_n = 0 | !key_due(srt[0]))) ->
   forall f: fid do held(f) -> fr[f].s > now endforall;
 
@@ -953,25 +959,24 @@ invariant "sorter order"
 -- Reached states, printed with their counts
 cover "record live" BACKMAX = 0 | rec[0].v;
 cover "sorter full" srt_n = NSORT;
-cover "walk of a skipped slot" FWDMAX = 0 | op = OpWalk & walk_left > 0 & !op_flush & dist(cur_slot(), op_slot) >= 2 &
+cover "walk of a skipped slot" WALKMAX + SMALLMAX = 0 | op = OpWalk & walk_left > 0 & !op_flush & dist(cur_slot(), op_slot) >= 2 &
   dist(cur_slot(), op_slot) < NSLOT;
-cover "lag sweep" FWDMAX = 0 | flush & !sweep_giant & flush_started;
-cover "giant sweep" FWDMAX = 0 | flush & sweep_giant & flush_started;
-cover "stale frame ahead of the sweep" FWDMAX = 0 | flush & (exists f: fid do fr[f].loc = List & stale(f) endexists);
-cover "frame queued in a sweep" FWDMAX = 0 | flush & q_count > 0;
-cover "two frames queued" FWDMAX = 0 | q_count = 2;
-cover "queued frame admitted" FWDMAX = 0 | op = OpAdmit & op_replay & !op_drain;
-cover "queued frame overflows" FWDMAX = 0 | op = OpFetch;
-cover "new frame waits behind the queue" FWDMAX = 0 | !flush & q_count > 0 & pend != 0;
-cover "walk from the restart slot" FWDMAX = 0 | !flush & q_count = 0 & !drain & dist(cur_slot(), load_slot) >= 3 &
+cover "lag sweep" TURNMAX = 0 | flush & !sweep_giant & flush_started;
+cover "giant sweep" GIANTMAX = 0 | flush & sweep_giant & flush_started;
+cover "stale frame ahead of the sweep" SWEEPMAX = 0 | NFR < 3 | flush & (exists f: fid do fr[f].loc = List & stale(f) endexists);
+cover "frame queued in a sweep" SWEEPMAX = 0 | flush & q_count > 0;
+cover "two frames queued" SWEEPMAX = 0 | q_count = 2;
+cover "queued frame admitted" SWEEPMAX = 0 | op = OpAdmit & op_replay & !op_drain;
+cover "queued frame overflows" SWEEPMAX = 0 | op = OpFetch;
+cover "new frame waits behind the queue" SWEEPMAX = 0 | !flush & q_count > 0 & pend != 0;
+cover "walk from the restart slot" SWEEPMAX = 0 | !flush & q_count = 0 & !drain & dist(cur_slot(), load_slot) >= LTSLOT + 2 &
   dist(cur_slot(), load_slot) < NSLOT;
-cover "drain" FWDMAX = 0 | drain & srt_n > 0;
-cover "turn step waits" FWDMAX = 0 | pending;
-cover "turn step waits in a sweep" FWDMAX = 0 | pending & flush;
-cover "waiting steps reach a turn" DESIGN = 0 | (pending & wait_turn);
-cover "waiting steps reach a second turn" DESIGN = 0 | (pending & closed_turn);
+cover "drain" GIANTMAX = 0 | drain & srt_n > 0;
+cover "load under way as busy rises" FWDMAX = 0 | committed != NoStep & commit_age = BUSYSTART & op = OpWalk;
 cover "two forward steps" FWDMAX < 2 | fwd_steps = 2;
-cover "loader more than a turn behind after a sweep" SUBANY = 0 | FWDMAX = 0 |
-  (!flush & q_count = 0 & dist((cur_slot() + 1) % ABSMOD, load_slot) > NSLOT);
+cover "two sweeps" SWEEPMAX < 2 | FWDMAX < 2 | turn_steps + giant_steps = 2;
 cover "two records live" BACKMAX < 2 | rec[1].v;
 cover "floor live" BACKMAX < 3 | floor.v;
+
+-- Every step is taken up in full, so tbase can always commit the next one
+liveness "ready again" LIVE = 0 | hold_ready();

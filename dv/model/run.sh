@@ -6,6 +6,7 @@ out=build/model
 mkdir -p "$out"
 list=dv/model/models.list
 limit=${MODEL_TIMEOUT:-300}
+threads=${MODEL_THREADS:-0}
 
 if [[ ! -f $list ]]; then
   echo "FAIL no $list"
@@ -50,7 +51,7 @@ while read -r name model state constants; do
     continue
   fi
 
-  if ! { rumur "$out/$name.m" -o "$out/$name.c" >"$log" 2>&1 &&
+  if ! { rumur --threads "$threads" "$out/$name.m" -o "$out/$name.c" >"$log" 2>&1 &&
     cc -O2 -mcx16 -o "$out/$name" "$out/$name.c" -lpthread >>"$log" 2>&1; }; then
     echo "FAIL $name (build, see $log)"
     status=1
