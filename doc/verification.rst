@@ -1256,3 +1256,50 @@ extra and do not count.
 
 The three gate cover points are printed by every test, and the gate tests
 fail when one they name stays at zero.
+
+Protocol models
+---------------
+
+``make model`` checks the Murphi models in ``dv/model/`` with rumur,
+outside CI. ``dv/model/run.sh`` compiles the C that rumur writes with
+``-O2 -mcx16`` and stops a configuration that runs past five minutes, which
+then fails. The sequence window model is described in the seq unit
+document and the hold pipeline model in the hold unit document, each under
+its protocol model section, together with what each configuration covers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Configuration
+     - Result
+   * - ``seq_window``
+     - No error, 123 s
+   * - ``hold_pipeline``
+     - No error, 871,098 states, 224 s
+   * - ``hold_pipeline_sweeps``
+     - No error, 835,679 states, 159 s
+   * - ``hold_pipeline_turn_walk``
+     - No error, 841,671 states, 170 s
+   * - ``hold_pipeline_ahead`` (long)
+     - Stopped at the 300 s limit after 910,000 states, no error until then
+   * - ``hold_pipeline_records`` (long)
+     - Stopped at the 300 s limit after more than 900,000 states, no error
+       until then
+   * - ``hold_pipeline_live`` (long)
+     - Not run on the model as it now is
+
+Times are wall times with rumur and the compiler included, with two rumur
+threads (one for the two long configurations) on a machine shared with
+other jobs at a load of 14 to 20. ``make model`` leaves the long
+configurations out, so it does not check the sequence of
+``hold_ahead_steps`` or two live records with the floor. Those rest on the
+unit tests ``hold_ahead_steps`` and ``hold_floor_record``.
+
+The hold configurations are small. They have two frames at once and a
+sorter of two entries, steps of fixed sizes up to two turns, and at most one
+step of each size in a run, except for the steps of 0.875 turns in
+``hold_pipeline_ahead``. With two frames no stale frame goes ahead of a
+sweep into a slot list, so that case is left to the unit tests. The admission stages before the late test, the
+cycles of a backward step, the fraction bits, the lead time and the output
+FIFO are left out as well.

@@ -483,21 +483,32 @@ Protocol model
 ``dv/model/hold_pipeline.m`` models the pipeline cycle by cycle with its
 tables. A frame is judged (offset records, too-early and late tests) as it
 enters stage H and moves on to the pend register, which it holds until its
-list operation ends. Stage H is closed while a turn step waits. The arbiter
-alternates between the loader and admissions or queue replays. An admission
-reads the slot entry and in the next cycle appends, inserts straight into the
-sorter or drops on overflow. A load marks the entry loaded (or invalid in a
-sweep) and the walk inserts one frame a cycle. The model has the sweep with
-its one-cycle queue appends, the restart slot, the replay of the queue with
-the three-cycle info RAM read for an overflow drop, turn steps taken up one
-at a time with the stale mark, the stale frames that go ahead of the sweep
-or make it wait, the drain, and a sorter that accepts a removal and an
-insert in one cycle. The release takes the head when it is due (or without
-the test in a sweep after a giant step, in the drain and while a turn step
-waits), never while an earlier slot is walked, never while stale frames of
-the queue go into the sorter, and never in a cycle in which the info RAM is
-written or read for a free request. Step
-events reach the loader one cycle after the time, as in the unit.
+list operation ends. The arbiter alternates between the loader and
+admissions or queue replays. An admission reads the slot entry and in the
+next cycle appends, inserts straight into the sorter or drops on overflow.
+A load marks the entry loaded (or invalid in a sweep) and the walk inserts
+one frame a cycle. The model has the sweep with its one-cycle queue
+appends, the restart slot, the replay of the queue with the three-cycle
+info RAM read for an overflow drop, the stale mark, the stale frames that
+go ahead of the sweep or make it wait, the drain, the offset records and
+the floor, and a sorter that accepts a removal and an insert in one cycle.
+The release takes the head when it is due (or without the test in the
+sweep and drain of a giant step), never while an earlier slot is walked,
+never while stale frames of the queue go into the sorter, and never in a
+cycle in which the info RAM is written or read for a free request.
+
+Steps come the way tbase applies them. The model computes
+``hold_tbase_ready`` from its state (no sweep, queue, drain, stale frame in
+admission or step event, and the loader caught up), and tbase may commit a
+step only in a cycle in which it is high and no other step is committed.
+The step event, with the new schedule time, reaches the list engine 9
+cycles later. That is the registered ready, tbase's 7 cycles from commit to
+event and the unit's own time sample. Busy holds the loader and stage H
+from the third cycle after the commit up to and including the cycle of the
+event, in which only the event itself may start a sweep. Steps are a walk
+step of 1.5 slots, a step of 0.875 turns, a turn step (1.5 turns, a lag
+sweep, unless set otherwise), a giant step of two turns and a backward step
+of half a slot.
 
 The model keeps the unit's number widths, scaled to its 4 slots. Slot
 numbers, the loader, the restart slot and the walk slot run modulo eight
@@ -509,182 +520,127 @@ difference. Only the admission policies use whole time, as the unit's
 80-bit compare does. A frame keeps its whole S beside its key, and the
 checks use it.
 
-Time runs in half slots. In one cycle time may stand, advance half a slot,
-take a forward step of 1.5 slots (a walk), of 0.875 turns, of 1.25 turns (a
-lag sweep) or of two turns (a sweep and drain), or a backward step of half a
-slot. Before the first forward step time advances within the first 3 slots.
+Time runs in half slots and stands or advances half a slot in a cycle.
+Before the first forward step it advances freely within the first 3 slots.
 After it, time advances only while the loader has loaded the slot that time
-moves into, as the unit sees it, with no sweep, queue, drain or waiting
-step, and only while the sorter head is at most ``late_tolerance`` and half
-a slot behind. Forward steps wait for the same head. In the chip a slot
-lasts 92 cycles, a load takes 3 + n and egate takes a due frame within a
-few cycles, so only steps make the loader lag. Time that raced ahead of the
-loader would start lag sweeps with no step, which the chip cannot do. Egate
-is ready or not in every cycle, but takes a head that is more than
-``late_tolerance`` and half a slot past its S.
+moves into, as the unit sees it, with no sweep, queue or drain, and only
+while the sorter head is at most ``late_tolerance`` and half a slot behind.
+Steps wait for the same head. In the chip a slot lasts 92 cycles, a load
+takes 3 + n and egate takes a due frame within a few cycles, so only steps
+make the loader lag. Egate is ready or not in every cycle, but outside a
+giant step's sweep and drain it takes a head that is more than
+``late_tolerance`` and half a slot past its S. A frame arrives with its
+release time from half a slot before local time to ``max_hold`` after it.
 
 The model checks that every frame is in exactly one place (stage H, the
 pend register, the queue, a replay, a slot list, a walk or the sorter),
 following the next RAM for lists and the queue and comparing their counts.
 It checks that a released frame has no smaller S in a list, the queue or
-the sorter and that its S has come, that every sorter entry is due while
-the due test is off, that S is monotonic in R over all admitted frames,
-that the sorter stays ordered and never overflows, that no slot is loaded
-twice, that no frame is appended to a loaded slot, that no list of another
-turn is left behind, and that a queued frame never finds its slot already
-passed. A unit with nothing to do (no operation, no frame in admission, no
-sweep, queue, drain or waiting step, the loader ahead of time and the
-sorter head not due, all as the unit sees them) must hold no frame whose S
-has come. This is how aliasing shows, because a frame left behind by four
-turns looks a turn ahead to the unit and would leave about a millisecond
-late in the block. Deadlock (a state whose every successor is itself) is
-checked too. A finished run restarts, so that only a stuck state stutters.
+the sorter and that its S has come, which holds in the drain too, and that
+every sorter entry is due while the due test is off. It checks that S is
+monotonic in R over all admitted frames, that the sorter stays ordered and
+never overflows, that no slot is loaded twice, that no frame is appended to
+a loaded slot, that no list of another turn is left behind, that a queued
+frame never finds its slot already passed, and that a step event never
+finds a sweep, queue, drain, stale frame or earlier event still under way.
+A unit with nothing to do (no operation, no frame in admission, no sweep,
+queue, drain or busy, the loader ahead of time and the sorter head not
+due, all as the unit sees them) must hold no frame whose S has come. This
+is how aliasing shows, because a frame left behind by four turns looks a
+turn ahead to the unit and would leave about a millisecond late in the
+block. Deadlock (a state whose every successor is itself) is checked too. A
+finished run restarts, so that only a stuck state stutters. With ``LIVE``
+1, rumur also checks that from every state hold can become ready again.
 Cover statements count the states of interest, and a cover that is never
 reached fails the run.
 
-The constants at the top of the model select what a run covers and which
-unit it models. ``DESIGN`` 1, the default, is the unit as it is, in which
-every forward step that comes while an earlier one is handled waits, as
-described below, except for the count of steps since the loader caught
-up. ``DESIGN`` 0 is the earlier unit, which took up only steps of a turn
-or more. The file
-``dv/model/models.list`` names the configurations. ``dv/model/run.sh``
-with no argument checks those of status ``run`` and ``known``, as ``make
-model`` does, and with names it checks those configurations. A ``known``
-configuration that ends in an error is reported with the error and does
-not fail the run.
+``dv/model/models.list`` names the configurations and sets the model's
+constants for each. ``dv/model/run.sh`` with no argument checks those of
+status ``run`` and ``known``, as ``make model`` does, and with names it
+checks those configurations. ``MODEL_THREADS`` sets rumur's thread count
+(all hardware threads by default) and ``MODEL_TIMEOUT`` the time limit, 300 s
+by default. A ``known`` configuration that ends in an error is reported
+with the error and does not fail the run. Every configuration has two
+frames at once and a sorter of two entries.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 40 28
+   :widths: 26 10 64
 
    * - Configuration
      - Status
      - Scope
-     - Result
    * - ``hold_pipeline``
      - run
-     - Two frames, one forward step of any kind and, while it is handled,
-       one of 1.25 turns, one backward step
-     - No error, 1,232,966 states, 68 s (107 s with rumur and the
-       compiler). With ``DESIGN`` 0 the same states in 155 s
-   * - ``hold_pipeline_substeps``
+     - One forward step, either a walk step of 1.5 slots or a step of 0.875
+       turns, and one backward step
+   * - ``hold_pipeline_sweeps``
+     - run
+     - A turn step of 1.5 turns (a lag sweep) and a giant step, in either
+       order
+   * - ``hold_pipeline_turn_walk``
+     - run
+     - A step of 0.875 turns and a turn step of 1.25 turns, in either
+       order. The turn step leaves the loader exactly a turn behind, so it
+       walks the skipped slots with stale marks instead of sweeping
+   * - ``hold_pipeline_ahead``
      - long
-     - Up to five forward steps, steps of 0.875 turns at any time,
-       including a sweep, its queue, a drain and a waiting turn step
-     - Fails: a due frame left while the unit is idle, after 7,051,616
-       states (373 s). With ``DESIGN`` 0 the same error after 229,551
-       states (20 s)
+     - Up to two steps of 0.875 turns and one of 1.875 turns, in any order,
+       the first three steps of ``hold_ahead_steps``. With four steps, as
+       in the test, the model passed 2,470,000 states in 535 s
    * - ``hold_pipeline_records``
      - long
-     - ``DESIGN`` 0. No forward step, three backward steps and four frames
-       in a run (a frame that has left may come again), ``late_tolerance``
-       1.5 slots and ``max_hold`` half a slot, so that the oldest record is
-       still live at the third step and two records and the floor are live.
-       ``DESIGN`` 1 changes only how forward steps wait, and its covers of
-       waiting steps cannot be reached without one, so this configuration
-       keeps ``DESIGN`` 0
-     - No error, 1,670,344 states, 61 s (71 s with rumur and the compiler)
-   * - ``hold_pipeline_wait``
+     - No forward step, three backward steps and four frames in a run (a
+       frame that has left may come again), ``late_tolerance`` 1.5 slots
+       and ``max_hold`` half a slot, so that two records and the floor are
+       live. The step event reaches the list engine 2 cycles after the
+       commit, because with 9 cycles the model passed 2,440,000 states in
+       339 s
+   * - ``hold_pipeline_live``
      - long
-     - Up to four forward steps, one of them a turn or more, steps of 0.875 turns at
-       any time, no backward step, arrivals and steps in the first 1.5
-       slots
-     - Fails: a due frame left while the unit is idle, after 2,876,628
-       states (206 s), described below
+     - ``hold_pipeline_sweeps`` with ``LIVE`` 1
 
-The times were measured on a machine shared with two layout runs and
-several simulations. With ``DESIGN`` 1 a forward step of any size waits
-while an earlier one is handled, and the model keeps two sums of the
-waiting steps modulo a turn, each with a turn bit. Stage H is closed and
-the loader frozen once the first sum reaches a turn, and once the second,
-which starts with the step that brought the first to a turn, does too, the
-release skips the due test and the steps are taken up as a giant step.
-Otherwise they are taken up as lag. Frames in admission are marked stale
-when any sweep starts, and a stale queued frame goes straight into the
-sorter only when its slot lies before the restart slot or the sweep
-followed a giant step. In the scope of ``hold_pipeline`` only a step of
-1.25 turns waits, and it fills both sums at once, so both designs give
-the same states there. ``hold_pipeline_substeps`` has not been looked at
-with ``DESIGN`` 1 beyond its first error, so we do not know whether that
-error is one that the count of steps closes or the open case of waiting
-steps taken up as lag.
-
-The substeps configuration stops at its first error, which depends on how
-the run's threads share the states. In ``make model`` frame F2 (S 11) joins
-the queue of a lag sweep after a step of 1.25 turns, and three steps of
-0.875 turns and one of 1.25 turns come during the sweep. The loader
-restarts four turns behind time, F2 is listed in its slot, and the loader
-reads as ahead of time, so the unit idles with F2 due. In another run F1
-(S 0) was still in admission while a step of 1.25 turns and four of 0.875
-turns came one a cycle, and went into the sorter with a key that read as
-in the future. Both are the ``hold_small_steps`` failure. A working form of the model with three
-forward steps and steps of 1.5 slots at any time also found a lag sweep
-that releases a listed frame before a frame with a smaller S that waits in
-admission, which ``hold_small_step_order`` reproduces in the unit. Both are
-limits stated under wheel and loader.
-
-``hold_pipeline_wait`` finds the same idle state with ``DESIGN`` 1. F1 (S 0) and F2 (S 2) are judged, then steps of 0.875, 1.25,
-0.875 and 0.875 turns come one a cycle. The 1.25-turn step is taken up at
-once and starts a lag sweep, the last two wait with their first sum at a
-turn and their second under a turn, and F1 and F2 go ahead of the sweep
-into the sorter in the cycle of the last step, four turns after F1's S.
-Their keys read as in the future, the waiting steps are taken up as lag,
-and the unit idles with both due. It needs a frame to stay in admission
-across four steps, so the steps come within a few cycles, as in the
-``hold_turn_train_*`` tests. The unit now takes the 1.25-turn step up as a
-giant step, because the steps since the loader caught up reach two turns
-with it (see wheel and loader). ``DESIGN`` 1 does not model that count, so
-the configuration still reports this state. A copy of the model with the
-count added explored 1,260,000 states without an error before it was
-stopped, which is short of the 2,876,628 states at which the failure was
-found, so the model has not shown the count to close the case.
+The unit's latency from commit to event is fixed, so the configurations
+raise the event at exactly that latency (``EARLY`` 0). The ``run``
+configurations end without an error and reach every cover point that
+applies to them. The two ``long`` ones were still running at five minutes,
+even cut down as above, so ``make model`` leaves them out. States and times
+are listed in the Top-level verification document, section Protocol models.
 
 What the model leaves out:
 
 * More than two frames at once, so a full sorter holds two frames and a
-  slot holds one. Only the records configuration lets a frame come again,
-  and with ``late_tolerance`` half a slot the oldest record retires before
-  a third step can make the floor, so only that configuration reaches it.
-* The admission stages before the late test, and with them the three
-  cycles that a sweep waits for frames judged before its step. A frame
-  dropped by a policy leaves at once instead of passing the pend register.
-* In ``hold_pipeline``, steps under a turn after the first step. A stale
-  frame always lies within a turn of the loader at these sizes, so the
-  queue's path for stale frames (straight into the sorter after the sweep)
-  is not reached. ``hold_turn_steps_order`` reaches it in the unit.
-* Steps of any size between those listed, and more than five forward steps
-  in a run.
+  slot holds one. A frame can still be in admission when a step event
+  comes, if it was judged just before busy rose, but its slot then lies
+  behind the loader. No configuration therefore has a stale frame that
+  goes ahead of a sweep into a slot list (cover
+  ``stale frame ahead of the sweep``, which counts only with three frames).
+  ``hold_stale_step`` and ``hold_stale_lag`` reach it in the unit, with a
+  full sorter and egate stalled.
+* A step of more than two turns, so sorter keys never alias in the model.
+* More than one step of each size in a run, except in
+  ``hold_pipeline_ahead``, more than three forward steps, a backward step
+  in a run with a turn or giant step, and steps after the first 3 slots of
+  local time.
+* The admission stages before the late test. A frame dropped by a policy
+  leaves at once instead of passing the pend register.
+* The cycles in which a backward step is applied and its retire time is
+  computed. A backward step changes the records at once.
 * Waits long enough for a frame to fall behind ``late_tolerance``, because
   time stands still while the loader lags.
 * The fraction bits, the lead time (zero in the model), the output FIFO and
   backpressure on the free port.
 
-To see that the checks can fail, we ran copies of the model with one fault
-each: the loader not waiting for the queue, the loader restarting at the
-current slot instead of the restart slot (both found as a queued frame that
-finds its slot passed), stale frames never going ahead of the sweep
-(found as a release out of S order), and stage H left open while a turn
-step waits (found in 6 s as a frame released without the due test before
-it was due). For the checks added with the unit's widths we ran three
-more, with the constants of ``hold_pipeline``: the due test half a slot
-late (found as a due frame left while the unit is idle, 3,057 states), half
-a slot early (a frame released before its S, 1,733 states), and keys
-modulo 32 half slots, so exact over two turns only (a due frame left while
-the unit is idle, 50,718 states). A cover that is never reached fails the
-run too, as ``floor live`` did in the records configuration with a late
-tolerance of half a slot.
-
-An earlier copy with two forward steps found a deadlock in a unit that
-marked stale frames with an epoch bit flipped by every turn step. Frame A
-was judged before a step of 1.25 turns and waited in the pend register
-while a load was walked, and frame B was judged after it. A second such
-step flipped the bit back before the sweep started, so A looked current and
-lay outside the queue's range, and B looked marked, so the sweep waited for
-B. ``hold_epoch_steps`` reproduces it in the unit. A 3-bit count instead of
-the bit only moved the hang to eight steps (``hold_turn_steps_8``), which is
-why the unit now takes turn steps up one at a time with a sticky stale
-mark.
+To see that the checks can fail, earlier forms of the model were run with
+one fault each, and each fault was found: the loader not waiting for the
+queue, the loader restarting at the current slot instead of the restart
+slot, stale frames never going ahead of the sweep, the due test half a slot
+late or early, and keys exact over two turns only. On this form we ran two
+more faults in ``hold_pipeline_sweeps``, the lag sweep releasing without the
+due test and the drain ending before the queue is empty, and neither was
+found within 240 s. After a turn step every frame held before it is due,
+and with two frames the queue never holds a stale frame in the drain, so
+these two rules rest on the unit tests.
 
 An earlier model without the sweep queue found the following, each covered
 by the ``hold_counterexamples`` test:

@@ -16,16 +16,16 @@ const
   FWDMAX: 1;       -- forward steps in one run
   WALKMAX: 1;      -- of which walk steps
   SMALLMAX: 1;     -- steps just under a turn
-  TURNMAX: 1;      -- turn steps
-  GIANTMAX: 1;     -- giant steps
+  TURNMAX: 0;      -- turn steps
+  GIANTMAX: 0;     -- giant steps
   BACKMAX: 1;      -- backward steps in one run
-  LATENCY: 8;      -- cycles from the commit of a step to its event
+  LATENCY: 8;      -- cycles from the commit to the cycle that raises the event
   EARLY: 0;        -- 1: the event may also come earlier
-  BUSYSTART: 3;    -- cycle after the commit from which busy holds the unit
+  BUSYSTART: 2;    -- cycle after the commit from which busy holds the unit
   LIVE: 0;         -- 1: check that hold is always ready again, slow
   WALKSTEP: 3;     -- forward step that the loader walks
   SMALLSTEP: 7;    -- forward step just under a turn
-  TURNSTEP: 12;    -- forward step of 1.5 turns: lag sweep
+  TURNSTEP: 12;    -- turn step, 1.5 turns: lag sweep
   BIG: 4 * NSLOT;  -- two turns: sweep and drain
   TURN: 2 * NSLOT;
   TEND: TMAX + MH + 2;  -- time runs on without arrivals or steps, less forward steps
@@ -525,29 +525,30 @@ begin
   endswitch;
 end;
 
-function act_step(act: 2..6): step_t;
+function act_step(act: 2..12): step_t;
 begin
   switch act
-  case 2: return WalkStep;
-  case 3: return SmallStep;
-  case 4: return TurnStep;
-  case 5: return GiantStep;
+  case 2, 8: return WalkStep;
+  case 3, 9: return SmallStep;
+  case 4, 10: return TurnStep;
+  case 5, 11: return GiantStep;
   else return BackStep;
   endswitch;
 end;
 
 -- One clock cycle. act: 0 time stands, 1 it moves on half a slot, 2 to 6
 -- tbase commits a step of that kind, 7 the committed step's event comes
--- early. The event comes LATENCY cycles after the commit at the latest, and
--- time stands in its cycle. a: arriving frame (0 none) with release time
--- local + rsel - 1; ready: egate takes a frame.
-ruleset act: 0..7; a: fptr; rsel: 0..MH + 1; ready: boolean do
+-- early, 8 to 12 a commit as 2 to 6 while time moves on. The event comes
+-- LATENCY cycles after the commit at the latest, and time stands in its
+-- cycle. a: arriving frame (0 none) with release time local + rsel - 1;
+-- ready: egate takes a frame.
+ruleset act: 0..12; a: fptr; rsel: 0..MH + 1; ready: boolean do
 rule "cycle"
   (a != 0 | rsel = 0) & (!ready | srt_n > 0) &
-  (act != 1 | !(committed != NoStep & commit_age = LATENCY)) &
+  ((act != 1 & act < 8) | !(committed != NoStep & commit_age = LATENCY)) &
   (act != 7 | (EARLY = 1 & committed != NoStep & commit_age < LATENCY)) &
-  (act < 2 | act > 6 | step_allowed(act_step(act))) &
-  (act != 1 |
+  (act < 2 | act = 7 | step_allowed(act_step(act))) &
+  ((act != 1 & act < 8) |
    ((now - fwd_size < TEND & time_may_advance() & !flush & q_count = 0 & !drain) |
     (now - fwd_size < TMAX & fwd_steps = 0))) &
   (a = 0 | (now - fwd_size <= TMAX & now >= off & now - off + rsel >= 1 &
@@ -756,7 +757,7 @@ begin
   endif;
 
   -- Commit and event of a step
-  if act >= 2 & act <= 6 then kind := act_step(act); else kind := NoStep; endif;
+  if act >= 2 & act != 7 then kind := act_step(act); else kind := NoStep; endif;
   if kind != NoStep then
     committed := kind;
     commit_age := 0;
@@ -782,7 +783,7 @@ begin
   event_seen := event != NoStep;
   switch event
   case NoStep:
-    if act = 1 then now := now + 1; endif;
+    if act = 1 | act >= 8 then now := now + 1; endif;
   case WalkStep:
     now := now + WALKSTEP;
     fwd_steps := fwd_steps + 1;
@@ -972,7 +973,8 @@ cover "new frame waits behind the queue" SWEEPMAX = 0 | !flush & q_count > 0 & p
 cover "walk from the restart slot" SWEEPMAX = 0 | !flush & q_count = 0 & !drain & dist(cur_slot(), load_slot) >= LTSLOT + 2 &
   dist(cur_slot(), load_slot) < NSLOT;
 cover "drain" GIANTMAX = 0 | drain & srt_n > 0;
-cover "load under way as busy rises" FWDMAX = 0 | committed != NoStep & commit_age = BUSYSTART & op = OpWalk;
+cover "load under way as busy rises" FWDMAX = 0 | committed != NoStep & commit_age = BUSYSTART &
+  (op = OpLoad | op = OpWalk);
 cover "two forward steps" FWDMAX < 2 | fwd_steps = 2;
 cover "two sweeps" SWEEPMAX < 2 | FWDMAX < 2 | turn_steps + giant_steps = 2;
 cover "two records live" BACKMAX < 2 | rec[1].v;
