@@ -631,6 +631,10 @@ What the model leaves out:
   local time.
 * The admission stages before the late test. A frame dropped by a policy
   leaves at once instead of passing the pend register.
+* The read enables of the slot table. Every admission in the model acts on
+  the entry as it is, so the model cannot find a fault like the lost frame
+  of ``steps_deep`` below, where a stale frame was admitted against an
+  entry read for an earlier operation.
 * The cycles in which a backward step is applied and its retire time is
   computed. A backward step changes the records at once.
 * Waits long enough for a frame to fall behind ``late_tolerance``, because
