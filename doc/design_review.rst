@@ -227,13 +227,11 @@ its request.
        judged between them leave before frames of the first queue that have
        a smaller S.
      - high
-     - A sticky stale bit per waiting frame. A turn step that comes while an
-       earlier one is handled waits, merged with any later ones, with the
-       due test off and no frame judged, and is then taken up as a step of
-       two turns.
-     - hold_turn_steps_8, _9 and _16, hold_turn_train_8, _9 and _16,
-       hold_turn_burst_8 and _16, hold_turn_steps_order; the hold pipeline
-       model with a second turn step (make model)
+     - A sticky stale bit per waiting frame. Steps now reach hold one at a
+       time and only while it is ready (row 28), so no step comes while an
+       earlier one is handled.
+     - hold_stale_step, hold_turn_run (ten turn steps), hold_turn_steps_order,
+       steps_hold_ahead (top); the hold pipeline model (make model)
    * - 26
      - A best-effort jumbo on the sending end's Ethernet ingress delays
        the scheduled frames due during its 7.39 us, so they are stamped
@@ -250,16 +248,16 @@ its request.
      - The plan alternates data RAM writes and reads and reads the frame
        table once. Rows now go to the RAM straight from the gather
        registers, writes first, and the commit path reads the descriptor
-       back from the frame table, so a row read can wait behind writes and
-       the commit port passes one frame every three cycles.
+       back from the frame table, so a row read can wait behind writes.
      - low
      - Writes come at most two in a row, so a read waits at most two
        cycles, and a read row FIFO of three keeps one beat a cycle out.
-       The checker asserts the two-cycle bound. A commit port of one frame
-       in three cycles is above the frame rate of either port, and the
-       case of two stalls close together is a known issue.
-     - bufm_rate (1.000 beat a cycle each way), hop_line_rate,
-       hop_line_rate_small, the bufm checker
+       The checker asserts the two-cycle bound. Committed frames wait in a
+       list linked through a next-frame RAM, which passes a frame every
+       three cycles or so and never fills while cells remain.
+     - bufm_rate (1.000 beat a cycle each way), bufm_commit_hold,
+       bufm_commit_quota, hop_line_rate, hop_line_rate_small, the bufm
+       checker
    * - 28
      - A +400 us step leaves the loader 1,563 slots behind. A frame with S
        781 slots past schedule time is 2,344 slots ahead of the loader but

@@ -486,12 +486,6 @@ Tests
        3-turn steps 36 cycles apart. Held frames of four streams arrive
        every 300 to 900 cycles throughout.
      - frames passed over, longest wait after a step, order checks
-   * - steps_epoch_alias
-     - Three runs of a step of exactly one turn and nine of 1.5 turns,
-       36, 316 and 616 cycles apart, with a held frame every 150 to 400
-       cycles. The walk after the first step keeps frames judged before the
-       run in admission while the other nine come.
-     - as steps_forward_many
    * - steps_close_pair
      - Six pairs of forward steps of one to 19 turns, 1, 2, 5, 10, 15 and
        20 us apart, with frames judged between them.
@@ -514,7 +508,7 @@ Tests
      - Twenty seeded bursts. Most are one to four forward steps of 100 us
        (1 to 100 us for one in five), drawn from nothing between writes (a
        step of the same size then needs only its committing write and
-       lands three cycles after the one before) to 12,000 cycles apart.
+       is written once STEP_PENDING reads 0) to 12,000 cycles apart.
        The others are backward steps of the same sizes at this block
        alone, written with arrivals paused, often a second one 15 to 40 us
        after the first and sometimes forward steps closely after. Trim
@@ -523,8 +517,7 @@ Tests
        checks below apply, every forward step must show at ``time_o`` with
        the size written, and two offset records must be live at once by
        the model.
-     - steps written, steps three cycles apart, records live, frames
-       passed over
+     - steps written, records live, frames passed over
    * - steps_sub_turn
      - Six episodes of two to five forward steps of 0.3 to 0.95 turns, up
        to 3,000 cycles apart. Every second episode starts with a step of
@@ -539,6 +532,46 @@ Tests
        that a common step passes. Backward steps are taken by B alone with
        the modem paused, and hop_steps_random starts with two of them.
      - as steps_random
+   * - steps_refused
+     - Eight pairs of committing step and load writes in adjacent APB
+       transfers, four right after a 2.5-turn step and four from an idle
+       block. The second of each pair must get ``pslverr`` and change
+       nothing: one change at ``time_o``, the committed values read back,
+       IRQ_STATUS.STEP and the counters as the model has them.
+     - refusals, longest wait
+   * - steps_load_wait
+     - A load from an idle block, then four loads written 0 to 4,500 cycles
+       into a sweep. Each must land at its value plus the wait, computed
+       from ``time_o``, and LOCAL_TIME must read the time without the load
+       while it waits.
+     - waits
+   * - steps_qbv_busy
+     - Steps of 30 us written right after a Qbv change request with a base
+       time in the past, and pairs of -20 us steps 40 cycles apart with and
+       without a change pending. The gate model checks every window.
+     - waits, refusals
+   * - steps_hold_ahead
+     - Forward steps of 0.95, 1.95, 0.95 and 0.95 turns, twice, then ten
+       one-turn steps, each written as soon as STEP_PENDING reads 0, with
+       frames held. No no-buffer drop.
+     - frames passed over, longest wait
+   * - steps_ahead_of_loader
+     - Three +400 us steps, each followed during the walk by 36 frames, 27
+       of them due 290 to 390 us ahead, so more than a turn ahead of the
+       loader.
+     - frames a turn ahead of the loader
+   * - steps_load_sweep
+     - A 2 ms load with 60-byte held frames at radio line rate from 10 us
+       before to 30 us after it. Every release is checked against its S,
+       and no frame admitted after the load may hold up a due one.
+     - frames through the sweep
+
+Every step test reads the R2E no-buffer counter and fails on any drop.
+Steps now reach hold one at a time, so a test whose case was a step
+arriving while another is handled can no longer run. steps_epoch_alias,
+which stepped a turn or more in runs 36 cycles apart, was replaced by
+steps_refused, and the hold unit tests of that kind by those listed in the
+hold unit document.
 
 The CI list is ``dv/top/tests.list``. ``dv/top/long/tests.list`` holds the
 longer runs of the line-rate tests, of hop_sched_reserve and of
@@ -952,16 +985,6 @@ after the first one's queue).
        were refused as no buffer with 1,927 cells free and 15 dropped as
        late, and frames admitted after the steps left up to 6,731 cycles
        after S and out of S order.
-   * - steps_epoch_alias
-     - pass
-     - fail
-     - This tree: 374 passed over, released at most 2,224 cycles after the
-       step, 24 frames refused as no buffer and 26 dropped as late while
-       admission was stalled. Earlier hold: frames passed over by the first
-       run left 43,268 cycles after its first step, the second run made
-       ``a_release_order`` and ``a_sorter_order`` fail, 12 frames left
-       ``m_eth`` twice, 180 never left, and 30 cells were missing after
-       the drain.
    * - steps_close_pair
      - pass
      - pass
