@@ -922,7 +922,11 @@ tests are hop_constant_delay (264 s) and hop_time_changes (216 s).
        model and to tshark, 123 frames held back by a closed gate
 
 Use case 1 at full size was run with ``make test-long-hop`` (four shards at
-once, 79 minutes on the shared machine):
+once, 73 minutes on a machine shared with a layout run and other
+simulations) on the design with steps applied one at a time and bufm's
+commit queue. The one RTL change made after that run reads the slot entry
+for stale frames in hold's admission, which only a forward step of a turn
+or more makes, and this run has no step:
 
 .. list-table::
    :header-rows: 1
@@ -941,7 +945,7 @@ once, 79 minutes on the shared machine):
    * - Largest delay (limit 2,662 cycles)
      - 1 cycle
    * - Largest hold (limit 400,256 ns)
-     - 279,672 ns
+     - 279,666 ns
 
 The 438 frames that were not released are those the modem truncated or
 flagged. Their 451 copies were dropped (221 modem errors, 92 runts and 138

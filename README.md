@@ -115,7 +115,7 @@ and the 30 mutant rows.
 | `make mutants` | The mutant table against the tests that should catch each row |
 | `make test-long` | The long top-level runs, and `make test-long-hop` |
 | `make test-long-hop` | Use case 1 at full size: 8 shards of fixed seeds, `SHARD_JOBS` at once (4 by default, 1 runs them one after another), counts summed |
-| `make formal-long` | bufm to depth 30, bufm with abc pdr, and the hold witnesses of a full turn, a sweep and its queue |
+| `make formal-long` | bufm to depth 30, bufm with abc pdr, the hold proofs to depth 37, and the hold witnesses of a full turn, a sweep and its queue |
 | `make model` | The Murphi models of the sequence window and the hold pipeline |
 | `make synth` | Full-size synthesis onto ASAP7 and slow-corner timing |
 | `make pnr` | Layout unit by unit at reduced sizes with the stock OpenROAD flow (see `syn/README.md`) |
@@ -129,21 +129,22 @@ they set one.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
-| Use case 1 at full size: scheduled frames starting within 2 cycles of release, idle port, open gate (32 streams, modem delay 20 to 250 us, 8 shards, 112,000 frames of 60 to 512 bytes) | 111,562 held frames released on an idle port, 100% within 2 cycles, largest delay 1 cycle (limit 2,662), no miss | 99.9% of 100,000, none later than one maximum frame plus 2 cycles | `make test-long-hop` |
+| Use case 1 at full size: scheduled frames starting within 2 cycles of release, idle port, open gate (32 streams, modem delay 20 to 250 us, 8 shards, 112,000 frames of 60 to 512 bytes) | 111,562 held frames released on an idle port, 100% within 2 cycles, largest delay 1 cycle (limit 2,662), no miss, largest hold 279,666 ns. Run before the last change to hold's admission of stale frames, which needs a step this run does not have | 99.9% of 100,000, none later than one maximum frame plus 2 cycles | `make test-long-hop` |
 | Same, 1,500 frames | 1,498 of 1,498 released, 100%, worst 1 cycle | | `make test` (hop_constant_delay) |
 | Line rate both ways, 60 to 9,212-byte frames with 2 Gb/s scheduled, 600 frames per end | no scheduled frame lost; drops only in best effort | no scheduled loss | `make test` (hop_line_rate) |
-| 65-byte scheduled frames under best-effort overload, 1,500 frames per end | no scheduled frame lost; held frames on an idle port all within 2 cycles | no scheduled loss | `make test` (hop_line_rate_small) |
+| 65-byte scheduled frames under best-effort overload, sources at the full 10 Gb/s, MAC sinks paced at exactly 10 Gb/s, 1,500 frames per end | no scheduled frame lost; held frames on an idle port all within 2 cycles, largest release delay 2,035 cycles behind best effort (limit 2,662) | no scheduled loss | `make test` (hop_line_rate_small) |
 | Scheduled reservation at the full 272 us hold range, minimum radio delay, 2 Gb/s of 65-byte frames, shared pool full, best-effort jumbo blocking the port | 2,001 of 2,001 scheduled frames released; class 7 peaks at 1,570 cells by the model (reservation 1,612). The long run, 20,001 of 20,001, was measured with the former 1,570-cell reservation | no scheduled loss | `make test` (hop_sched_reserve), `make test-long` (hop_sched_reserve_long) |
 | Same, with the scheduled frames due during a best-effort jumbo at the sending end bunched behind it (26 or 27 frames a bunch, every third period), 3,000 frames | 3,001 of 3,001 released; class 7 peaks at 1,610 cells by the model. With the former 1,570-cell reservation 38 were refused | no scheduled loss | `make test` (hop_sched_bunch) |
 | Line rate both ways with scheduled frames of 60 to 9,212 bytes, 600 frames per end | no scheduled frame lost (41 over 1,514 bytes); drops only in best effort | no scheduled loss | `make test` (hop_line_rate_jumbo) |
 | Sequence timeout after silences and time-base loads (SEQ_TIMEOUT 16 slices) | restart after 15 slices dropped as a duplicate, after 16 accepted; restarts after loads that move schedule time by 4,294,967,300 and 21,474,836,484 slices accepted as new bases | timeout for a silence of any length | `make test` (seq_timeout_load) |
-| Forward steps with frames held: 13 steps of 1 to 1,907 wheel turns, runs of ten turn steps 36 to 616 cycles apart, close pairs 1 to 20 us apart, mixed steps with live offset records, steps on a release edge | all five tests pass; every frame passed over by a step released once and in S order, at most 3,390 cycles after the step (limit 12,000) | order kept | `make test` (steps_forward_many, steps_epoch_alias, steps_close_pair, steps_mixed, steps_edge) |
+| Forward steps with frames held, each written once STEP_PENDING reads 0: 13 steps of 1 to 1,907 wheel turns, close pairs 1 to 20 us apart, mixed steps with live offset records, steps on a release edge | all four tests pass; every frame passed over by a step released once and in S order, at most 3,386 cycles after the step (limit 12,000); longest step wait 6,560 cycles (bound 13,500) | order kept | `make test` (steps_forward_many, steps_close_pair, steps_mixed, steps_edge) |
 | Gate windows: every `m_eth` frame inside its class's windows with the guard band, across list switches and +100 us and -100 us steps | gates_switch, gates_jumbo_switch, gates_step and hop_gates pass | | `make test` |
 | Gate list switch swept around a frame request (change request and pending entry write, -12 to +12 clocks, 50 points each), windows opening at a switch, the exact guard band edge, windows at the drop limit and of 17 ns entries, Syncs through gates | gates_request_sweep, gates_entry_sweep, gates_switch_window, gates_switch_window_edge, gates_guard_edge, gates_min_window and gates_gptp pass (200 Syncs exact) | | `make test` |
-| Random time changes with frames held: 100 us and 1 to 100 us steps down to three cycles apart, backward steps with two records live, trim and slew, one block and hop | every held frame released once and in order, at most 1,419 cycles after the step that passed it (limit 12,000), largest hold 257,437 ns (limit 400,256) | order kept, hold within MAX_HOLD plus one slot | `make test` (steps_random, hop_steps_random) |
-| Same, 100 bursts | 217 forward and 38 backward steps, at most 2,106 cycles after a step, largest hold 317,783 ns | | `make test-long` (steps_random_long) |
-| Forward steps of under a turn while an earlier step is handled (during a sweep, its queue or a drain, summing to just under and just over a turn, a lag sweep with frames in admission) | every held frame released once and in S order, the last at most 4,428 cycles after the steps (bound 30,000) | order kept | `make test` (hold_small_steps, hold_sub_*, hold_small_step_order, steps_sub_turn, hop_steps_sub_turn) |
-| Sequence number wrap across the hop: 66,000 frames of one held stream, modem faults within 40 numbers of the wrap | A's number wrapped once; B released all 65,994 frames that arrived whole, in order, all within 1 cycle; 17 duplicates and 6 gaps, equal to the model | | `make test-long` (hop_seq_wrap) |
+| Random time changes with frames held: 100 us and 1 to 100 us steps, each written once the one before is applied, backward steps with two records live, trim and slew, one block and hop | every held frame released once and in order, at most 1,002 cycles after the step that passed it (limit 12,000), largest hold 297,401 ns (limit 400,256) | order kept, hold within MAX_HOLD plus one slot | `make test` (steps_random, hop_steps_random) |
+| Same, 100 bursts | not run on this version; 217 forward and 38 backward steps, at most 2,106 cycles after a step, largest hold 317,783 ns before steps waited in tbase | | `make test-long` (steps_random_long) |
+| Step and load handshake: committing writes in adjacent APB transfers, loads that wait during a sweep, steps written during a Qbv change computation and two -20 us steps 40 cycles apart | every second write refused with `pslverr` and changing nothing (8 of 8), every waiting load applied as its value plus the wait, longest wait 6,575 cycles (bound 13,500), gate windows kept | | `make test` (steps_refused, steps_load_wait, steps_qbv_busy) |
+| Steps of 0.95, 1.95, 0.95 and 0.95 turns and ten turn steps, each written as soon as STEP_PENDING clears; +400 us steps with frames a turn ahead of the loader; a 2 ms load with 60-byte frames at radio line rate; forward steps of under a turn in sweeps | every held frame released once and in S order, no no-buffer drop, at most 3,649 cycles after a step (limit 12,000) | order kept, no loss within quota | `make test` (steps_hold_ahead, steps_ahead_of_loader, steps_load_sweep, steps_sub_turn, hop_steps_sub_turn) |
+| Sequence number wrap across the hop: 66,000 frames of one held stream back to back at 10 Gb/s, modem faults within 40 numbers of the wrap | A's number wrapped once; B released every frame that arrived whole, in order, at most 2 cycles after S | | `make test-long` (hop_seq_wrap) |
 | Sequence window across the wrap at the receiving end | 5 duplicates, 10 out of window, 985 gaps, 1 resync, equal to the plan and the model | | `make test` (seq_wrap_window) |
 | Reset with 45 frames held and 727 and 844 cells in use | every register and stream table entry reads as after reset, no frame from before the reset leaves either port | | `make test` (reset_held) |
 | Sync correctionField against the model, decoded by tshark | 212 Syncs across the hop and 216 on one block, all exact | exact | `make test` (hop_gptp, gptp) |
@@ -152,17 +153,19 @@ they set one.
 | Line and branch coverage of `rtl/` (166 tests, 16 exclusions with reasons) | 99.8% of lines (3,364 of 3,372), 99.1% of branches (1,460 of 1,474); every unit at least 99.3% of lines and 97.5% of branches | 90% each | `make coverage` |
 | Test-plan cover points and checker cover properties (same run) | 68 of 68 and 5 of 5 hit | all | `make coverage` |
 | Full-size synthesis, ASAP7, slow corner, 2.778 ns, before placement | 447,797 cells, 56 macros, worst slack +981.0 ps, TNS 0, measured before bufm and egate were cut down (see the unit rows) and not run since | 360 MHz | `make synth` |
-| abt_egate alone, gate list in RAM with the two-level lookup | 54,442 cells, 6 macros, worst slack +684.0 ps, TNS 0 | 360 MHz | `bash syn/run_synth.sh abt_egate` |
-| abt_bufm alone, full size and layout sizes | 19,495 cells, 19 macros, +1,272.9 ps; 20,188 cells, 9 macros, +1,311.6 ps (41,322 and 33,618 cells before), TNS 0 | 360 MHz | `bash syn/run_synth.sh abt_bufm [LAYOUT_SIZES=1]` |
-| abt_hold alone, full size | 29,187 cells, 5 macros, worst slack +1,414.7 ps, TNS 0 | 360 MHz | `bash syn/run_synth.sh abt_hold` |
+| abt_egate alone, gate list in RAM with the two-level lookup | 54,442 cells, 6 macros, worst slack +684.0 ps, TNS 0, measured before the step handshake, the 8,192 ns margin and the split of the gate list | 360 MHz | `bash syn/run_synth.sh abt_egate` |
+| abt_bufm alone, full size and layout sizes | 19,495 cells, 19 macros, +1,272.9 ps; 20,188 cells, 9 macros, +1,311.6 ps, TNS 0, measured before the commit queue replaced the commit FIFO (it adds one macro) | 360 MHz | `bash syn/run_synth.sh abt_bufm [LAYOUT_SIZES=1]` |
+| abt_hold alone, full size | 29,187 cells, 5 macros, worst slack +1,414.7 ps, TNS 0, measured before the step handshake | 360 MHz | `bash syn/run_synth.sh abt_hold` |
 | abt_seq alone with the stale bits | 27,221 cells (was 24,003), 4 macros, worst slack +1,461 ps | 360 MHz | `bash syn/run_synth.sh abt_seq` |
 | Cell conservation and no cell owned twice, bufm at 16 cells | proved to depth 24 (bounded); depth 30 in the long task | | `make formal`, `make formal-long` |
-| Hold exactly once, never early, release order, sorter order and room, due head leaves within 12 cycles (8 slots of 8 ns, 4-entry sorter, 16 cells, steps at any time at least five cycles apart) | proved to depth 28 (bounded) | | `make formal` |
-| Hold reach witnesses | sweep start at step 10, a turn step waits at 15, queue append at 23, first release at 28; full turn at 37, end of a sweep at 38, queued frame admitted at 39 | | `make formal`, `make formal-long` |
+| Hold exactly once, never early, release order, sorter order and room, due head leaves within 12 cycles of due while egate is ready (8 slots, 4-entry sorter, 16 cells, steps committed only while hold is ready, egate's ready free) | proved to depth 33 (bounded), which reaches two releases after a forward step | | `make formal` |
+| Hold reach witnesses | backward step at step 17, giant and lag sweep at 19, first release at 29 (27 in cover), second at 32, queue append at 28; three releases with a forward step (event at 17) and a backward step (event at 33) before the third, at step 36; full turn at 38, end of a sweep at 47, queued frame admitted at 48 | | `make formal`, `make formal-long` |
 | Sequence window model (modulus 8, window 2) | no error, 2,110,216 states | | `make model` |
-| Hold pipeline model (slot numbers modulo 8 turns, keys modulo 64 half slots, 2 frames, one step of any kind and a 1.25-turn step while it is handled, one backward step, sweep queue, restart slot, stale mark, waiting steps summed) | no error, 1,232,966 states, 68 s | | `make model` |
-| Hold model, three backward steps with two records and the floor live | no error, 1,670,344 states, 61 s | | `bash dv/model/run.sh hold_pipeline_records` |
-| Forward steps a few cycles apart right after a frame enters admission: 0.95, 1.95, 0.95 and 0.95 turns, three rounds | every frame held before the steps released, the last 2,351 to 3,124 cycles after them (limit 30,000) | | `make test` (hold_ahead_steps) |
+| Hold pipeline model (two frames, steps only while hold is ready: a walk or a 0.875-turn step and a backward step; a 1.5-turn lag-sweep step and a giant step; a 0.875-turn and a 1.25-turn step) | no error in each of the three configurations, 835,679 to 871,098 states, 159 to 224 s | each under 5 minutes | `make model` |
+| Hold model, the ahead sequence cut to three steps, and three backward steps with two records and the floor live | stopped at the 300 s limit after about 900,000 states each, no error until then | | `bash dv/model/run.sh hold_pipeline_ahead` (and `_records`) |
+| Hold unit, 0.95, 1.95, 0.95 and 0.95 turns each applied as soon as ready rises, ten turn steps, a 2 ms step with a frame every 10 cycles | every frame released once and in S order; ready again at most 11,189 cycles after a step event (bound 12,000) | | `make test` (hold_ahead_steps, hold_turn_run, hold_giant_traffic) |
+| Committed frames behind a stalled next unit, minimum frames at line rate for 8,000 to 10,000 cycles | 1,106 to 1,153 frames queued, none dropped, all committed once and in order; commit port one frame every 3.01 cycles (worst 4) | no no-buffer drop within quota, a frame every 8 cycles | `make test` (bufm_commit_hold, bufm_rate) |
+| Egress with a MAC sink paced at exactly 10 Gb/s, back-to-back 60-byte frames from seq and hold | 24.194 cycles a frame, no idle cycle | line rate | `make test` (egate_line_rate) |
 | Layout, unit by unit at the layout sizes (NumCells 512, NumSlots 2048, NumStreams 16), WC / BC with extracted parasitics | Signed off, every net routed and no router DRC violation: abt_tbase (18,566 cells) setup +1,334.3 / +1,817.8 ps, hold +41.9 / +14.0 ps; abt_parse (12,303 cells) setup +1,503.9 / +1,890.6 ps, hold +25.7 / +22.8 ps; abt_csr (21,757 cells) setup +1,083.9 / +1,713.6 ps, hold +42.7 / +33.2 ps. abt_stamp (19,510 cells, 1 macro) routed with no DRC violation, setup +1,305.4 / +1,494.1 ps, hold -0.6 / -12.6 ps. abt_seq reached global routing only (40,878 cells, estimated setup +814.7 / +1,465.6 ps, hold +84.2 / +37.9 ps). hold, bufm and egate not laid out | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr` (`bash syn/run_pnr.sh <unit>`) |
 | abt_top at the layout sizes, synthesized | 199,359 cells, 30 of them macros | | `make gates` |
 | Gate level, reset from X (netlist in Icarus): control outputs known from the third reset cycle, ingress and APB held | 824 checks passed, 56 cycles | every control output known | `make gates` |
@@ -176,11 +179,18 @@ These stand as of this version. Each is a line and a reason.
 
 - hold makes the late test once, at admission. A frame that waits behind a sweep and its queue after a giant step can be released later than LATE_TOLERANCE and is counted as a late release, not as a late drop. doc/units/hold.rst states the bound.
 - The hold sorter key drops the fraction bits of S, so frames due in the same nanosecond leave in insertion order.
-- The hold proofs are bounded at depth 28, and no frame reaches egate before step 28, so exactly-once at egate and never-early are not exercised by a proof. A full turn, the end of a sweep and the queue's admission are reached only in `make formal-long`, at steps 37 to 39. Every engine tried slowed to minutes a step from step 28. The proofs assume egate is always ready.
+- The hold proofs in `make formal` are bounded at depth 33, which reaches two releases, both after a forward step. Three releases, the third after a backward step, are reached only by the witness of the `release` task at step 36, so no proof in `make formal` checks the properties at a third release. From step 31 on each step roughly doubles the proof time, and `steps_deep` in `make formal-long` (depth 37) did not finish within its hour, which counts as a failure. That task found a frame lost after a forward step just over a turn, which is fixed and covered by hold_stale_pair; it had reached step 35 on the fixed design with no counterexample.
 - The bufm proof is bounded (depth 24 in `make formal`, 30 in `make formal-long`). abc pdr on the joined property stayed undecided after 18 minutes of CPU time, so `make formal-long` fails on it.
-- The hold pipeline model in `make model` runs with two frames, one backward step and up to two forward steps, the second of 1.25 turns while the first is still being handled. Its long configurations with steps under a turn at any time (hold_pipeline_substeps, hold_pipeline_wait) end in a due frame left idle, because the model lacks the count of steps since the loader caught up, and it has not been shown which of them the count closes. The records configuration reaches two live records and the floor with no forward step.
+- The hold pipeline model in `make model` has two frames and steps of fixed sizes up to two turns, at most one of each size in a run, and never a backward step together with a turn or giant step. The ahead configuration (three steps of 0.875 turns) and the records configuration ran past five minutes after being cut down and are in the long set, so `make model` does not check them; the hold_ahead_steps and hold_floor_record unit tests cover those cases. Two faults planted in the model (a lag sweep without the due test, a drain that ends early) were not found within 240 s each, and the model reads the slot entry on every admission, so it could not show the lost frame that the proof found.
 - egate's guard band assumes that the MAC takes beats at 10 Gb/s pace. With a bursty MAC a frame can end a few ns after its gate closes.
 - Held frames spaced closer than a 10 Gb/s MAC would deliver them were measured to start up to 10 cycles late before egate began frames with 4 staged beats instead of 8. egate_line_rate shows that back-to-back 60-byte frames now keep pace with a 10 Gb/s MAC, but the delay of such closely spaced held frames has not been measured again.
+- After a forward step under a turn, a frame whose slot lies a turn or more ahead of the lagging loader waits in admission, and `seq_hold_ready` stays low for up to about 2,000 cycles (1,810 measured in hold_ahead_steps). Frames queue in bufm meanwhile, so none is lost.
+- hold's step-to-ready bound of 12,000 cycles, and with it the 13,500-cycle bound on a step's wait, is measured (11,189 cycles at most), not proven, and holds for a LATE_TOLERANCE of up to 20 us.
+- The hold unit testbench keeps its random frames 8 us from the policy thresholds, because the unit judges a frame when it enters stage H, which can follow a walk's admission stall.
+- The step tests of `abt_tb_tests_handshake.svh` and `abt_tb_tests_steps*.svh` write steps through their own writer, so the reference model's wait check does not see their writes. Each test checks the waits itself against the interface's bound. The model still needs forward steps announced about 400 cycles ahead, and a step too small to show at `time_o` is taken as applied when STEP_PENDING reads 0.
+- csr refuses a strobing write whose earlier strobe is still on its way to tbase, but no APB access can reach that case with one wait state, so that term of the refusal is not exercised.
+- steps_load_sweep runs the radio at line rate only for the 40 us around the load, because 60-byte held frames at line rate fill `m_eth` and a longer burst trips the release bound for reasons unrelated to steps.
+- The strict-priority check at `m_radio` looks four frames back with the interface's 29-cycle bound, so an overtaking within that bound is not flagged.
 - The scheduled reservation of 1,612 cells leaves 2 cells to spare in hop_sched_bunch (model peak 1,610). Scheduled frames bunched behind two jumbos in a row at the sending end, or more than 2 Gb/s of scheduled traffic, are not covered.
 - The top-level model takes a sequence decision's time at the frame's arrival, a few cycles before the block does, so seq_timeout_load keeps every frame at least 3 us from a timeout slice boundary.
 - Counter saturation is checked only in the csr unit testbench (SEQ_GAP). The stamp's 16-bit sequence wrap is reached at the top level only by hop_seq_wrap in `make test-long` (about 10 minutes), because software has no way to start a stream's number near the wrap. CI covers the receiving window across the wrap (seq_wrap_window) and the stamp unit's wrap (stamp_seq_wrap). No top-level test reaches 2^32 events.
