@@ -755,7 +755,8 @@ module tb_seq;
     tbase_ctl.load_time.frac = '0;
     @(negedge clk);
     tbase_ctl.load_write = 1'b0;
-    repeat (10) @(negedge clk);
+    // A load shows in schedule time about 12 cycles after its strobe
+    repeat (24) @(negedge clk);
   endtask
 
   always @(posedge clk) begin
