@@ -166,7 +166,7 @@ they set one.
 | Hold unit, 0.95, 1.95, 0.95 and 0.95 turns each applied as soon as ready rises, ten turn steps, a 2 ms step with a frame every 10 cycles | every frame released once and in S order; ready again at most 11,189 cycles after a step event (bound 12,000) | | `make test` (hold_ahead_steps, hold_turn_run, hold_giant_traffic) |
 | Committed frames behind a stalled next unit, minimum frames at line rate for 8,000 to 10,000 cycles | 1,106 to 1,153 frames queued, none dropped, all committed once and in order; commit port one frame every 3.01 cycles (worst 4) | no no-buffer drop within quota, a frame every 8 cycles | `make test` (bufm_commit_hold, bufm_rate) |
 | Egress with a MAC sink paced at exactly 10 Gb/s, back-to-back 60-byte frames from seq and hold | 24.194 cycles a frame, no idle cycle | line rate | `make test` (egate_line_rate) |
-| Layout, unit by unit at the layout sizes (NumCells 512, NumSlots 2048, NumStreams 16), WC / BC with extracted parasitics | Signed off, every net routed and no router DRC violation: abt_tbase (18,566 cells) setup +1,334.3 / +1,817.8 ps, hold +41.9 / +14.0 ps; abt_parse (12,303 cells) setup +1,503.9 / +1,890.6 ps, hold +25.7 / +22.8 ps; abt_csr (21,757 cells) setup +1,083.9 / +1,713.6 ps, hold +42.7 / +33.2 ps. abt_stamp (19,510 cells, 1 macro) routed with no DRC violation, setup +1,305.4 / +1,494.1 ps, hold -0.6 / -12.6 ps. abt_seq reached global routing only (40,878 cells, estimated setup +814.7 / +1,465.6 ps, hold +84.2 / +37.9 ps). hold, bufm and egate not laid out | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr` (`bash syn/run_pnr.sh <unit>`) |
+| Layout, unit by unit at the layout sizes (NumCells 512, NumSlots 2048, NumStreams 16), WC / BC with extracted parasitics | Signed off, every net routed and no router DRC violation: abt_tbase (18,566 cells) setup +1,334.3 / +1,817.8 ps, hold +41.9 / +14.0 ps; abt_parse (12,303 cells) setup +1,503.9 / +1,890.6 ps, hold +25.7 / +22.8 ps; abt_csr (21,757 cells) setup +1,083.9 / +1,713.6 ps, hold +42.7 / +33.2 ps. abt_stamp (19,510 cells, 1 macro) routed with no DRC violation, setup +1,305.4 / +1,494.1 ps, hold -0.6 / -12.6 ps, its best of two runs (with a 25 ps hold margin in the flow's repair: hold -1.2 / -13.7 ps). abt_seq reached global routing only (40,878 cells, estimated setup +814.7 / +1,465.6 ps, hold +84.2 / +37.9 ps). hold, bufm and egate not laid out | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr` (`bash syn/run_pnr.sh <unit>`) |
 | abt_top at the layout sizes, synthesized | 199,359 cells, 30 of them macros | | `make gates` |
 | Gate level, reset from X (netlist in Icarus): control outputs known from the third reset cycle, ingress and APB held | 824 checks passed, 56 cycles | every control output known | `make gates` |
 | Gate level, one-block test with traffic both ways (netlist in Verilator) | 43 checks passed, 2,892 cycles, the same as the RTL | passes one top-level test | `make gates` |
@@ -197,6 +197,6 @@ These stand as of this version. Each is a line and a reason.
 - A coverage build can take a different random path from a plain build of the same test, so a test must pass on both. `make test` runs the coverage builds and the mutants run the plain ones.
 - The Ethernet stream CAM is about 120,000 cells.
 - abt_egate is 54,442 cells alone, past the 40,000 cells one layout run takes here. Most of it is the eight per-class close, time-left and run datapaths and the 24-beat staging FIFO.
-- `make pnr` signs off three units of eight, abt_tbase, abt_parse and abt_csr. abt_stamp is routed with no DRC violation but its hold slack is -0.6 ps at WC and -12.6 ps at BC, which a hold margin in the flow's repair should close but has not been tried. abt_seq reached global routing and was stopped in detailed routing when its router reached 15 GB. hold, bufm and egate were not laid out, egate because at 54,442 cells it is past what one run takes here. This is the second approach tried, after abt_top whole at the layout sizes, which synthesized to 223,939 cells and was too large to start. The miss stands with the figures in the results table. abt_tbase was laid out with its core at 12%, before units without macros went to 40%.
+- `make pnr` signs off three units of eight, abt_tbase, abt_parse and abt_csr. abt_stamp is routed with no DRC violation but misses hold after two runs: -0.6 ps at WC and -12.6 ps at BC at best, and -1.2 and -13.7 ps with a 25 ps margin in the flow's hold repair, so the miss stands. abt_seq was laid out only at 16 streams, where it reached global routing and was stopped in detailed routing at 15 GB; the layout at its full stream count has not been run. hold, bufm and egate were not laid out, egate because at 54,442 cells it is past what one run takes here. abt_top whole at the layout sizes synthesized to 223,939 cells and was too large to start. abt_tbase was laid out with its core at 12%, before units without macros went to 40%.
 - The full-size `make synth` figures (447,797 cells) predate the cuts to bufm and egate and have not been measured again.
 - The gate-level traffic run is in Verilator, so X during traffic is not checked, and the netlist is the synthesized one at the layout sizes and zero delay, not a routed one.

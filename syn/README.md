@@ -87,7 +87,7 @@ The total negative slack was 0 in every run.
 
 The wheel keeps its 2,048 slots because the slot table is one 2048x39 macro at either size, and fewer slots would also force smaller hold range reset values. 512 cells keep every cell-indexed RAM above 4,096 bits, so they stay macros instead of turning into flops.
 
-Even so, abt_top at these sizes synthesizes to 199,359 cells, 30 of them macros (measured by `make gates`, which synthesizes it). It had 202,632 before the last changes to hold and egate, 279,131 before egate was cut down and 223,939 before egate's gate list first moved into flops. Most of the logic does not scale with the three sizes: egate's per-class gate datapaths, the CAM's compare logic and the wide datapath registers. So `make pnr` lays the block out unit by unit, each unit at the layout sizes from the same config and SDC. `bash syn/run_pnr.sh abt_stamp` lays out one unit in `build/pnr-stamp/`, and `make pnr` runs every unit in `PNR_UNITS`. The script copies `rtl/` and `syn/` into the build folder first, because the flow reads the config again at every step. A unit with macros (stamp, hold, bufm and egate) has its core filled to 12% only, because the 2048x39 macro is 167 um tall. The others are filled to 40%, which keeps their wires short. `LAYOUT_SIZES=1` reaches a unit run through `VERILOG_TOP_PARAMS`, and slang sets the parameters that the unit has and ignores the others.
+Even so, abt_top at these sizes synthesizes to 199,359 cells, 30 of them macros (measured by `make gates`, which synthesizes it). It had 202,632 before the last changes to hold and egate, 279,131 before egate was cut down and 223,939 before egate's gate list first moved into flops. Most of the logic does not scale with the three sizes: egate's per-class gate datapaths, the CAM's compare logic and the wide datapath registers. So `make pnr` lays the block out unit by unit, each unit at the layout sizes from the same config and SDC. `bash syn/run_pnr.sh abt_stamp` lays out one unit in `build/pnr-stamp/`, and `make pnr` runs every unit in `PNR_UNITS`. The script copies `rtl/` and `syn/` into the build folder first, because the flow reads the config again at every step. A unit with macros (stamp, hold, bufm and egate) has its core filled to 12% only, because the 2048x39 macro is 167 um tall. The others are filled to 40%, which keeps their wires short. `LAYOUT_SIZES=1` reaches a unit run through `VERILOG_TOP_PARAMS`, and slang sets the parameters that the unit has and ignores the others. abt_seq keeps all 256 streams in its layout run, because at 16 streams its state RAM falls under the macro size and goes into flops, which makes the unit larger than at full size. The flow's hold repair aims 25 ps above zero (`HOLD_SLACK_MARGIN`).
 
 When the flow is done, the script reads its final report, the router's DRC report and log, and the figures that `pnr_report.tcl` takes from the final database with the extracted parasitics. It stops if any of these or any section in them is missing. A unit passes when every signal net is routed, the router leaves no DRC violation, and neither setup nor hold slack is negative at the WC or the BC corner.
 
@@ -119,15 +119,14 @@ Three units have been signed off. Each was laid out with `bash syn/run_pnr.sh <u
 | `abt_parse` | 12,303 | 0 | 1,793 um² | 4,409 um² | 12,584, 0 | 0 | +1,503.9 | +1,890.6 | +25.7 | +22.8 |
 | `abt_csr` | 21,757 | 0 | 2,832 um² | 6,454 um² | 24,918, 0 | 0 | +1,083.9 | +1,713.6 | +42.7 | +33.2 |
 
-abt_stamp went through the whole flow (`NUM_CORES=3`, 145 minutes) and misses sign-off on hold. Every net is routed and the router left no DRC violation, but hold slack is negative at both corners.
+abt_stamp went through the whole flow twice and misses sign-off on hold both times. Every net is routed and the router left no DRC violation, but hold slack is negative at both corners. The first run had no hold margin (`NUM_CORES=3`, 145 minutes). The second ran with the 25 ps margin of `config.mk` (`NUM_CORES=4`, 188 minutes, on a machine shared with simulations) and came out slightly worse, so the margin of the flow's repair, which works on estimated parasitics, does not reach the paths that fail after extraction. Which paths these are has not been analysed, and no post-route repair has been tried. The miss stands with the first run's figures as the best.
 
-| Unit | Standard cells | Macros | Standard cell area | Die area | Signal nets, unrouted | Router DRC violations | Setup WC | Setup BC | Hold WC | Hold BC |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `abt_stamp` | 19,510 | 1 (2048x39) | 2,598 um² | 48,126 um² | 20,254, 0 | 0 | +1,305.4 | +1,494.1 | -0.6 (TNS -0.6) | -12.6 (TNS -25.1) |
+| Unit | Run | Standard cells | Macros | Standard cell area | Die area | Signal nets, unrouted | Router DRC violations | Setup WC | Setup BC | Hold WC | Hold BC |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `abt_stamp` | no margin | 19,510 | 1 (2048x39) | 2,598 um² | 48,126 um² | 20,254, 0 | 0 | +1,305.4 | +1,494.1 | -0.6 (TNS -0.6) | -12.6 (TNS -25.1) |
+| `abt_stamp` | 25 ps margin | 19,954 | 1 (2048x39) | 2,631 um² | 48,126 um² | 20,698, 0 | 0 | +1,306.3 | +1,494.7 | -1.2 (TNS -1.2) | -13.7 (TNS -25.4) |
 
-The flow repairs hold before detailed routing, on estimated parasitics, and the extracted ones of the routed stamp leave a few paths short at BC. A hold margin for the flow's repair (`HOLD_SLACK_MARGIN`) or a post-route repair should close it, but neither has been run.
-
-abt_seq reached global routing on an earlier run and was stopped in detailed routing with 1,406 violations open, because the router had reached 15 GB. That run had its core at 12%. Its figures after global routing, with parasitics estimated from the global routes, are no sign-off result.
+abt_seq reached global routing on an earlier run, at 16 streams, and was stopped in detailed routing with 1,406 violations open, because the router had reached 15 GB. That run had its core at 12%. It has not been laid out at its full stream count yet. Its figures after global routing, with parasitics estimated from the global routes, are no sign-off result.
 
 | Unit | Cells after synthesis | Macros | Standard cells after global route | Setup WC | Setup BC | Hold WC | Hold BC | Time to global route |
 |---|---|---|---|---|---|---|---|---|
