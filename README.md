@@ -150,7 +150,7 @@ they set one.
 | Sync correctionField against the model, decoded by tshark | 212 Syncs across the hop and 216 on one block, all exact | exact | `make test` (hop_gptp, gptp) |
 | Buffer rate, 65-byte frames in and out at once | 1.000 beat a cycle each way | one beat a cycle | `make test` (bufm_rate) |
 | Parse rate, back-to-back minimum frames | one frame every 8.00 cycles (Ethernet), 10.00 (radio) | 8 and 10 | `make test` (parse_eth_rate, parse_radio_rate) |
-| Line and branch coverage of `rtl/` (166 tests, 16 exclusions with reasons) | 99.8% of lines (3,364 of 3,372), 99.1% of branches (1,460 of 1,474); every unit at least 99.3% of lines and 97.5% of branches | 90% each | `make coverage` |
+| Line and branch coverage of `rtl/` (165 tests, 16 exclusions with reasons) | 99.8% of lines (3,405 of 3,413), 99.1% of branches (1,471 of 1,484); every unit at least 99.3% of lines and 97.5% of branches | 90% each | `make coverage` |
 | Test-plan cover points and checker cover properties (same run) | 68 of 68 and 5 of 5 hit | all | `make coverage` |
 | Full-size synthesis, ASAP7, slow corner, 2.778 ns, before placement | 447,797 cells, 56 macros, worst slack +981.0 ps, TNS 0, measured before bufm and egate were cut down (see the unit rows) and not run since | 360 MHz | `make synth` |
 | abt_egate alone, gate list in RAM with the two-level lookup | 54,442 cells, 6 macros, worst slack +684.0 ps, TNS 0, measured before the step handshake, the 8,192 ns margin and the split of the gate list | 360 MHz | `bash syn/run_synth.sh abt_egate` |
