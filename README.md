@@ -99,11 +99,13 @@ make lint elab test coverage formal mutants
 CI runs these six targets in this order. `make test` runs the tests on
 coverage builds, and `make coverage` reads their data instead of running
 them again. `JOBS=N` limits the simulations run at once (default: the CPU
-count). The last clean run of `.ci/run`, in a fresh clone with an empty
-HOME on 8 cores shared with a gate-level synthesis, took 31 minutes and
-ended with 209 passed, 0 failed: the install step, lint, elab, 166 tests
-(all passed, none listed as known), the 4 coverage checks, 6 proof tasks
-and the 30 mutant rows.
+count). The last run of `.ci/run` on this version, in a fresh clone with an
+empty HOME on 8 cores shared with a layout run, took 42 minutes and ended
+with 212 passed, 1 failed: the install step, lint, elab, 165 tests (none
+listed as known), the 4 coverage checks, 8 proof tasks and the 33 mutant
+rows. The failure was seq_age, whose testbench waited too few cycles for a
+load through the time base to show. After that fix the seq unit tests pass
+on coverage builds, and the whole run has not been repeated.
 
 | Target | What it does |
 |---|---|
