@@ -19,6 +19,11 @@ foreach corner {WC BC} {
   }
 }
 
+# Slew and load limits
+# A slack on a net past the library's slew or load limit is extrapolated.
+puts [format "limits slew %d cap %d" [sta::max_slew_violation_count] \
+  [sta::max_capacitance_violation_count]]
+
 # Routing
 # A signal net with two or more pins and no wire is unrouted.
 set block [ord::get_db_block]

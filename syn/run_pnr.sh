@@ -67,6 +67,9 @@ drc=$reports/5_route_drc.rpt
 [[ -f $drc ]] || { echo "no router DRC report $drc"; exit 1; }
 route_log=$logs/5_2_route.log
 [[ -f $route_log ]] || { echo "no router log $route_log"; exit 1; }
+finish_slew=$(sed -n 's/^max slew violation count \([0-9]*\)$/\1/p' "$finish" | tail -1)
+finish_cap=$(sed -n 's/^max cap violation count \([0-9]*\)$/\1/p' "$finish" | tail -1)
+[[ -n $finish_slew && -n $finish_cap ]] || { echo "final report lacks its slew or load violation count"; exit 1; }
 drc_count=$(grep -c "^violation type" "$drc" || true)
 router_count=$(sed -n 's/.*Number of violations = \([0-9]*\).*/\1/p' "$route_log" | tail -1)
 [[ -n $router_count ]] || { echo "router log has no violation count"; exit 1; }
@@ -79,18 +82,25 @@ if ! "${flow[@]}" RUN_SCRIPT="$work/src/syn/pnr_report.tcl" RUN_LOG_NAME_STEM=7_
   exit 1
 fi
 for key in "timing WC setup" "timing WC hold" "timing BC setup" "timing BC hold" \
-           "nets" "cells" "area"; do
+           "limits" "nets" "cells" "area"; do
   grep -qE "^$key " "$figures" || { echo "figures lack '$key', see ${figures#$repo/}"; exit 1; }
 done
 
 # Summary
-grep -E "^(timing|nets|cells|area) " "$figures"
+grep -E "^(timing|limits|nets|cells|area) " "$figures"
 echo "router DRC violations $router_count, DRC report entries $drc_count"
+echo "final report: max slew violations $finish_slew, max cap violations $finish_cap"
 fail=0
 awk '$1 == "timing" && ($5 < 0 || $7 < 0) {bad = 1} END {exit bad}' "$figures" ||
   { echo "negative slack at a corner"; fail=1; }
 awk '$1 == "nets" && $4 != 0 {bad = 1} END {exit bad}' "$figures" ||
   { echo "unrouted nets"; fail=1; }
+awk '$1 == "limits" && ($3 != 0 || $5 != 0) {bad = 1} END {exit bad}' "$figures" ||
+  { echo "nets past the slew or load limit"; fail=1; }
+if (( finish_slew != 0 || finish_cap != 0 )); then
+  echo "final report has slew or load violations"
+  fail=1
+fi
 if (( router_count != 0 || drc_count != 0 )); then
   echo "router DRC violations left"
   fail=1
