@@ -368,10 +368,12 @@ step shows, ``time_o``, LOCAL_TIME, SCHED_TIME and SCHED_OFFSET return the
 time without it, running at the current increment. A load is applied as
 its value plus the time that passed while it waited: in cycle k + 7
 ``time_o`` equals the load value plus every increment from cycle p + 7 to
-k + 7. For example, a load of 9,000,000,000 ns written while the hold unit
-is busy for another 1,000 cycles shows as about 9,000,002,780 ns at the
-reset increment. The step's size on the STEP event is the change that was
-made, which for a load is the load value less the time it replaced.
+k + 7, both included, so a load that does not wait shows its value plus
+six increments. For example, a load of 9,000,000,000 ns written while the
+hold unit is busy for another 1,000 cycles shows as about 9,000,002,780 ns
+at the reset increment. The step's size on the STEP event is the change
+that was made, which for a load is the load value less the time it
+replaced.
 
 A step or load waits at most 13,500 cycles (37.5 us). The longest wait
 follows a step of two wheel turns (1 ms) or more, which the hold unit takes

@@ -233,10 +233,10 @@ arrives while one is pending is dropped. abt_csr refuses the write that
 would send it, so this only happens when the unit is driven directly.
 
 While a step waits, every export runs on without it. For a load, the value
-shown with the step event is the load value plus every increment from the
-cycle in which the load would have shown without waiting (c + 7 below) up
-to the event. For example, a load of 9,000,000,000 ns that waits 1,000
-cycles at the nominal increment shows as about 9,000,002,780 ns.
+shown with the step event is the load value plus every increment from cycle
+c + 7 to the event, both included. For example, a load of 9,000,000,000 ns
+that waits 1,000 cycles at the nominal increment shows as about
+9,000,002,780 ns.
 
 Latency
 ^^^^^^^

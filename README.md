@@ -54,7 +54,8 @@ list these and the other open points.
   in the time base until hold has taken up the one before and egate's
   remainder engine is idle (at most 13,500 cycles), STATUS.STEP_PENDING is
   set meanwhile, a second one written while one waits is refused with
-  `pslverr`, and a load is applied as its value plus the time it waited.
+  `pslverr`, and a load shows its value plus every increment from seven
+  cycles after its write.
 - Committed frames wait in bufm in a list linked through a next-frame RAM,
   so a stall downstream never drops a frame. A frame is dropped as no
   buffer only when its class has no cells left within its quota.
