@@ -486,6 +486,13 @@ may add up to at most 1,901 cells (2,048 less the 147-cell in-flight
 reserve that the buffer manager keeps for the frame being written), so a
 write that would exceed this is refused.
 
+In a build with NumCells cells the reservations may add up to
+NumCells - 147, and class 7 reserves half of that (rounded down) at reset
+where 1,404 or 1,612 does not fit. The free-cell count, which the
+free-cell registers show and the thresholds are compared with, then reads
+NumCells where this map says 2,048. With 512 cells, for example, the
+reservations may add up to 365 and class 7 reserves 182 in each direction.
+
 A quota write is fully in effect for admissions from the fourth cycle
 after its ``pready``, and cells already charged stay where they are. A
 shared limit can be changed at any time. A class above its new limit takes
