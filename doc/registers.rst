@@ -715,7 +715,9 @@ cycle time and length, so the switch moves to a cycle start at least
 Stream tables
 ~~~~~~~~~~~~~
 
-Both tables have 256 entries. The Ethernet table gives the stream index
+Both tables have 256 entries. In a build with fewer streams (NumStreams),
+a TABLE_CTRL write whose INDEX is NumStreams or more is refused, with or
+without WRITE. The Ethernet table gives the stream index
 and class of a frame. An entry matches when VALID is set, its DA equals
 the frame's DA and VLAN equals the frame's tag flag, and for a tagged frame
 its VID equals the frame's VID too. An entry with VLAN 0 matches untagged
