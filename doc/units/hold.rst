@@ -195,8 +195,8 @@ from and retires by the same rule. A further step moves the floor up to the
 next oldest record.
 
 A backward step that comes when no frame has raised the largest R since
-the last step adds no record, so records are not used up. It only moves the
-newest record's retire time to the new offset. A step is applied when no
+the last backward step adds no record, so records are not used up. It only
+moves the newest record's retire time to the new offset. A step is applied when no
 frame is in the offset stage, and its retire time is ready seven cycles
 later. Frames in later stages already carry their offset, and the boundary
 includes them. Hold is not ready for another step until the retire time is
