@@ -645,7 +645,8 @@ disabled all gates are open.
      - 0
      - Interval of the entry (ns). Every value is taken, but a nonzero
        interval under 17 ns can show late or not at all, so software uses
-       0 or at least 17.
+       0 or at least 17. An entry of interval 0 is skipped, except the last
+       (QBV_LIST_LENGTH - 1), which runs to the end of the cycle.
    * - 0x330
      - QBV_READ_CTRL
      - 5:0 INDEX

@@ -263,10 +263,11 @@ change.
 
 The list runs on local time, in whole nanoseconds. Cycle starts are
 base + n x cycle_time. In a cycle, entry i starts where entry i-1 ended and
-ends at the sum of the intervals so far. The last entry of the list, and
-the first entry whose end reaches cycle_time, end at cycle_time. Entries
-after that one are not used. Entries of interval 0, entries after the one
-that reaches cycle_time and entries past ``list_length`` last no time, so
+ends at the sum of the intervals so far. The first entry whose end reaches
+cycle_time ends at cycle_time, and entries after that one are not used.
+The last entry of the list ends at cycle_time even when its interval is 0.
+Entries of interval 0 other than the last, entries after the one that
+reaches cycle_time and entries past ``list_length`` last no time, so
 they never run, take no part in the run table and do not count when we ask
 whether a gate is open in every entry. For example, with 0x81 for 5 us,
 0x00 for 0 and 0x81 for 5 us in a 10 us cycle, classes 0 and 7 never
