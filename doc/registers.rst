@@ -486,6 +486,13 @@ may add up to at most 1,901 cells (2,048 less the 147-cell in-flight
 reserve that the buffer manager keeps for the frame being written), so a
 write that would exceed this is refused.
 
+In a build with NumCells cells the reservations may add up to
+NumCells - 147, and class 7 reserves half of that (rounded down) at reset
+where 1,404 or 1,612 does not fit. The free-cell count, which the
+free-cell registers show and the thresholds are compared with, then reads
+NumCells where this map says 2,048. With 512 cells, for example, the
+reservations may add up to 365 and class 7 reserves 182 in each direction.
+
 A quota write is fully in effect for admissions from the fourth cycle
 after its ``pready``, and cells already charged stay where they are. A
 shared limit can be changed at any time. A class above its new limit takes
@@ -638,7 +645,8 @@ disabled all gates are open.
      - 0
      - Interval of the entry (ns). Every value is taken, but a nonzero
        interval under 17 ns can show late or not at all, so software uses
-       0 or at least 17.
+       0 or at least 17. An entry of interval 0 is skipped, except the last
+       (QBV_LIST_LENGTH - 1), which runs to the end of the cycle.
    * - 0x330
      - QBV_READ_CTRL
      - 5:0 INDEX
@@ -708,7 +716,9 @@ cycle time and length, so the switch moves to a cycle start at least
 Stream tables
 ~~~~~~~~~~~~~
 
-Both tables have 256 entries. The Ethernet table gives the stream index
+Both tables have 256 entries. In a build with fewer streams (NumStreams),
+a TABLE_CTRL write whose INDEX is NumStreams or more is refused, with or
+without WRITE. The Ethernet table gives the stream index
 and class of a frame. An entry matches when VALID is set, its DA equals
 the frame's DA and VLAN equals the frame's tag flag, and for a tagged frame
 its VID equals the frame's VID too. An entry with VLAN 0 matches untagged
