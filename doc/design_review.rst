@@ -279,8 +279,8 @@ its request.
        step.
      - medium
      - No merging. A step or load written while one waits is refused with
-       pslverr and changes nothing. A load is applied as its value plus the
-       time it waited.
+       pslverr and changes nothing. A load shows its value plus every
+       increment from seven cycles after its write, so the wait is included.
      - steps_refused (committing writes in adjacent transfers), steps_load_wait
    * - 30
      - Two -20 us steps 40 cycles apart. Hold is ready again at once, and

@@ -624,8 +624,8 @@ Tests
      - refusals, longest wait
    * - steps_load_wait
      - A load from an idle block, then four loads written 0 to 4,500 cycles
-       into a sweep. Each must land at its value plus the wait, computed
-       from ``time_o``, and LOCAL_TIME must read the time without the load
+       into a sweep. Each must land at its value plus every increment
+       from 7 cycles after ``pready``, computed from ``time_o``, and LOCAL_TIME must read the time without the load
        while it waits.
      - waits
    * - steps_qbv_busy

@@ -345,7 +345,8 @@ row. The two backward passes read those rows back and build the table.
 When local time reaches the instant and the run table is ready, the banks
 swap, ``egate_csr_qbv_switched`` pulses, ``change_pending`` falls and the
 engine looks up the running entry of the new list (see below), which is
-the first entry with a nonzero interval.
+the first entry with a nonzero interval, or the last entry if every
+entry before it has interval 0.
 
 For example, a request with base 0 and a 1 ms cycle made when local time
 is 1,700,000,000,867,968,428 ns gives T' = ...867,972,524 ns and a switch at
@@ -362,7 +363,7 @@ local time by three clocks. While an entry runs, the engine prefetches the
 one after it: it looks up the entry at the running entry's end offset (at
 offset 0 of the next cycle if the running entry ends the cycle), reads that
 entry's offsets and run-table row, and adds the runs to its start instant.
-The lookup skips entries of interval 0 by itself. The prefetch takes
+The lookup skips entries of interval 0 other than the last by itself. The prefetch takes
 6 clocks, so an entry shorter than 6 clocks (16.7 ns) is lengthened and the
 next one still ends on time.
 

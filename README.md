@@ -150,7 +150,7 @@ they set one.
 | Gate lists whose cycle time differs from the sum of their intervals, interval-0 entries, six 17 ns entries in a row, all gates closed for 12 us with held frames due, Syncs of every PCP and odd lengths, held Syncs at a window's close, `m_eth` stalls at a window's end | every frame inside its windows by the gate model, no window drop where the run fits the frame, held frames in priority order from at most 160 ns after the opening, 205 Syncs exact by the model and by tshark | | `make test` (egate_cycle_remainder, egate_closed_jumbo, egate_sync_classes, egate_stall_window_end) |
 | Random time changes with frames held: 100 us and 1 to 100 us steps, each written once the one before is applied, backward steps with two records live, trim and slew, one block and hop | every held frame released once and in order, at most 1,002 cycles after the step that passed it (limit 12,000), largest hold 297,401 ns (limit 400,256) | order kept, hold within MAX_HOLD plus one slot | `make test` (steps_random, hop_steps_random) |
 | Same, 100 bursts | not run on this version; 217 forward and 38 backward steps, at most 2,106 cycles after a step, largest hold 317,783 ns before steps waited in tbase | | `make test-long` (steps_random_long) |
-| Step and load handshake: committing writes in adjacent APB transfers, loads that wait during a sweep, steps written during a Qbv change computation and two -20 us steps 40 cycles apart | every second write refused with `pslverr` and changing nothing (8 of 8), every waiting load applied as its value plus the wait, longest wait 6,575 cycles (bound 13,500), gate windows kept | | `make test` (steps_refused, steps_load_wait, steps_qbv_busy) |
+| Step and load handshake: committing writes in adjacent APB transfers, loads that wait during a sweep, steps written during a Qbv change computation and two -20 us steps 40 cycles apart | every second write refused with `pslverr` and changing nothing (8 of 8), every waiting load shown as its value plus every increment from 7 cycles after its write, longest wait 6,575 cycles (bound 13,500), gate windows kept | | `make test` (steps_refused, steps_load_wait, steps_qbv_busy) |
 | Steps of 0.95, 1.95, 0.95 and 0.95 turns and ten turn steps, each written as soon as STEP_PENDING clears; +400 us steps with frames a turn ahead of the loader; a 2 ms load with 60-byte frames at radio line rate; forward steps of under a turn in sweeps | every held frame released once and in S order, no no-buffer drop, at most 3,649 cycles after a step (limit 12,000) | order kept, no loss within quota | `make test` (steps_hold_ahead, steps_ahead_of_loader, steps_load_sweep, steps_sub_turn, hop_steps_sub_turn) |
 | Sequence number wrap across the hop: 66,000 frames of one held stream back to back at 10 Gb/s, modem faults within 40 numbers of the wrap | A's number wrapped once; B released every frame that arrived whole, in order, at most 2 cycles after S | | `make test-long` (hop_seq_wrap) |
 | Sequence window across the wrap at the receiving end | 5 duplicates, 10 out of window, 985 gaps, 1 resync, equal to the plan and the model | | `make test` (seq_wrap_window) |
