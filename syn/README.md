@@ -37,8 +37,7 @@ A path through a high-fanout net often shows a chain of BUFx2 cells, each drivin
 
 ## Results
 
-Measured with `make synth` at the slow corner, before placement. Slack is in
-picoseconds. The run took 48 minutes on a machine shared with simulations.
+Measured with `make synth` on the RTL of commit `2569fa5` (2026-12-20), at the slow corner before placement. Here and below, a run's version is the last commit that changed the RTL it read, which for a unit run means the unit's own files, the packages and the wrappers it instantiates. Slack is in picoseconds. The run took 48 minutes on a machine shared with simulations. The RTL of tbase, csr, bufm, hold, egate, abt_top and the RAM wrapper has changed since, and `make synth` has not been run on it.
 
 | Design | Cells | Macros | Worst slack | TNS | Failing endpoints |
 |---|---|---|---|---|---|
@@ -60,24 +59,18 @@ Worst path into each unit of the full design, from the same run:
 | u_r2e_parse | 2,260 | +1,715.3 | header register to the frame-end stage |
 | u_stamp | 6,791 | +1,700.2 | trailer preparation to the sequence counter flops |
 
-The previous figures, before egate's gate list moved into flops and seq gained its stale bits, were 372,732 cells, 62 macros and +744.3 ps.
+`bash syn/run_synth.sh <unit>` gives the same report for one unit alone. The table gives such runs, each on the version in its row, and the total negative slack was 0 in every one. The RTL of all three units has changed since.
 
-These figures predate the changes that cut bufm and egate down and changed hold's handling of forward steps, and `make synth` has not been run on the full design since. The units alone, each with `bash syn/run_synth.sh <unit>` after those changes, give the following.
-
-| Unit | Size | Cells | Macros | Worst slack | Before the changes |
+| Unit | Size | RTL | Cells | Macros | Worst slack |
 |---|---|---|---|---|---|
-| `abt_bufm` | full | 19,495 | 19 | +1,272.9 | 41,322 cells, 21 macros, +1,295.5 |
-| `abt_bufm` | layout (`LAYOUT_SIZES=1`) | 20,188 | 9 | +1,311.6 | 33,618 cells, 9 macros, +1,272.2 |
-| `abt_egate` | full | 53,805 | 6 | +758.1 | 128,050 cells, 4 macros, +622.8 |
-| `abt_hold` | full | 28,467 | 5 | +1,397.9 | |
-
-The total negative slack was 0 in every run.
-
-`bash syn/run_synth.sh <unit>` gives the same report for one unit alone.
+| `abt_bufm` | full | `0112e71` (2026-12-20) | 19,495 | 19 | +1,272.9 |
+| `abt_bufm` | layout (`LAYOUT_SIZES=1`) | `0112e71` (2026-12-20) | 20,188 | 9 | +1,311.6 |
+| `abt_egate` | full | `808ed69` (2026-12-20) | 54,442 | 6 | +684.0 |
+| `abt_hold` | full | `ee469c0` (2026-12-20) | 29,187 | 5 | +1,414.7 |
 
 ## Layout
 
-`make pnr` lays the design out with the stock OpenROAD flow in `$FLOW_HOME`, from the same `config.mk` and `constraints.sdc` as synthesis. The full block has 372,732 cells, and on this machine the flow needs about 18 GB for 60,000 cells and an hour on 8 cores for 30,000, so the block cannot be laid out whole. abt_top therefore has three size parameters, with the full sizes as defaults, and `LAYOUT_SIZES=1` sets them for every layout and gate-level build.
+`make pnr` lays the design out with the stock OpenROAD flow in `$FLOW_HOME`, from the same `config.mk` and `constraints.sdc` as synthesis. On this machine the flow needs about 18 GB for 60,000 cells and an hour on 8 cores for 30,000, so the full block (see the synthesis results above) cannot be laid out whole. abt_top therefore has three size parameters, with the full sizes as defaults, and `LAYOUT_SIZES=1` sets them for every layout and gate-level build.
 
 | Parameter | Full size | Layout build |
 |---|---|---|
@@ -87,15 +80,15 @@ The total negative slack was 0 in every run.
 
 The wheel keeps its 2,048 slots because the slot table is one 2048x39 macro at either size, and fewer slots would also force smaller hold range reset values. 512 cells keep every cell-indexed RAM above 4,096 bits, so they stay macros instead of turning into flops.
 
-Even so, abt_top at these sizes synthesizes to 199,359 cells, 30 of them macros (measured by `make gates`, which synthesizes it). It had 202,632 before the last changes to hold and egate, 279,131 before egate was cut down and 223,939 before egate's gate list first moved into flops. Most of the logic does not scale with the three sizes: egate's per-class gate datapaths, the CAM's compare logic and the wide datapath registers. So `make pnr` lays the block out unit by unit, each unit at the layout sizes from the same config and SDC. `bash syn/run_pnr.sh abt_stamp` lays out one unit in `build/pnr-stamp/`, and `make pnr` runs every design in `PNR_UNITS`. The script copies `rtl/` and `syn/` into the build folder first, because the flow reads the config again at every step. A design that contains a 2048x39 macro (stamp, hold, bufm, egate and `abt_egate_queue`) has its core filled to 12% only, because that macro is 167 um tall. The others are filled to 40%, which keeps their wires short. `LAYOUT_SIZES=1` reaches a unit run through `VERILOG_TOP_PARAMS`, and slang sets the parameters that the unit has and ignores the others. abt_seq keeps all 256 streams in its layout run, because at 16 streams its state RAM falls under the macro size and goes into flops, which makes the unit larger than at full size. The flow repairs hold twice before detailed routing, after CTS and after global routing, on estimated parasitics. It aims 25 ps above zero (`HOLD_SLACK_MARGIN`), and 75 ps at the input pins of a macro. CTS gives the macros their own clock branch and balances it with delay buffers against the register clock latency as estimated. In abt_stamp the estimate put that latency about 50 ps too high, because the extracted wires at the root of the register tree are faster than estimated. The macro clock therefore arrives later than planned, and hold into the macro pins came out 40 to 62 ps worse after extraction than the repair saw, while paths into flops and ports lost at most 12 ps. So `macro_hold_on.tcl` puts a hold uncertainty of `MACRO_HOLD_MARGIN` (50 ps) on every macro clock pin before each of the two repairs, and `macro_hold_off.tcl` removes it before the stage writes its SDC. The final SDC and the sign-off figures use the constraints of `constraints.sdc` unchanged. Note that the flow writes its reference SDC `updated_clks.sdc` before the hook runs, so that file keeps the uncertainty.
+Even so, abt_top at these sizes synthesizes to about 200,000 cells (see the gate-level results). Most of the logic does not scale with the three sizes: egate's per-class gate datapaths, the CAM's compare logic and the wide datapath registers. So `make pnr` lays the block out unit by unit, each unit at the layout sizes from the same config and SDC. `bash syn/run_pnr.sh abt_stamp` lays out one unit in `build/pnr-stamp/`, and `make pnr` runs every design in `PNR_UNITS`. The script copies `rtl/` and `syn/` into the build folder first, because the flow reads the config again at every step. A design that contains a 2048x39 macro (stamp, hold, bufm, egate and `abt_egate_queue`) has its core filled to 12% only, because that macro is 167 um tall. The others are filled to 40%, which keeps their wires short. `LAYOUT_SIZES=1` reaches a unit run through `VERILOG_TOP_PARAMS`, and slang sets the parameters that the unit has and ignores the others. abt_seq keeps all 256 streams in its layout run, because at 16 streams its state RAM falls under the macro size and goes into flops, which makes the unit larger than at full size. The flow repairs hold twice before detailed routing, after CTS and after global routing, on estimated parasitics. It aims 25 ps above zero (`HOLD_SLACK_MARGIN`), and 75 ps at the input pins of a macro. CTS gives the macros their own clock branch and balances it with delay buffers against the register clock latency as estimated. In abt_stamp the estimate put that latency about 50 ps too high, because the extracted wires at the root of the register tree are faster than estimated. The macro clock therefore arrives later than planned, and hold into the macro pins came out 40 to 62 ps worse after extraction than the repair saw, while paths into flops and ports lost at most 12 ps. So `macro_hold_on.tcl` puts a hold uncertainty of `MACRO_HOLD_MARGIN` (50 ps) on every macro clock pin before each of the two repairs, and `macro_hold_off.tcl` removes it before the stage writes its SDC. The final SDC and the sign-off figures use the constraints of `constraints.sdc` unchanged. Note that the flow writes its reference SDC `updated_clks.sdc` before the hook runs, so that file keeps the uncertainty.
 
-When the flow is done, the script reads its final report, the router's DRC report and log, and the figures that `pnr_report.tcl` takes from the final database with the extracted parasitics. It stops if any of these or any section in them is missing. A unit passes when every signal net is routed, the router leaves no DRC violation, and neither setup nor hold slack is negative at the WC or the BC corner.
+When the flow is done, the script reads its final report, the router's DRC report and log, and the figures that `pnr_report.tcl` takes from the final database with the extracted parasitics. It stops if any of these or any section in them is missing. A unit passes when every signal net is routed, the router leaves no DRC violation, neither setup nor hold slack is negative at the WC or the BC corner, and no net is past the max slew or max capacitance limit, in the final report or on the extracted parasitics. The final report gives these counts in its `max slew violation count` and `max cap violation count` lines, and `pnr_report.tcl` counts them again after reading the parasitics (its `limits` line). We fail a unit on them because the slack of a net past either limit is extrapolated beyond the library tables.
 
 ### abt_egate in parts
 
-abt_egate synthesizes to 53,805 cells and 6 macros, too many for one layout run here, so `make pnr` lays it out as the four submodules that it instantiates. Each part is laid out from the same config and SDC and must meet the same sign-off rule as a unit. `bash syn/run_pnr.sh abt_egate_gcl` lays out the gate list in `build/pnr-egate_gcl/`, and `run_synth.sh` takes a submodule the same way. A submodule run reads the packages, `rtl/common/` and every file of its unit, which is named by the first two parts of the module name (`abt_egate` here), and makes the submodule the top. `LAYOUT_SIZES=1` reaches `abt_egate_queue` and `abt_egate_select` through their own `NumCells`. The queue holds three 2048x39 macros, so its core is filled to 12%. At 40% it would be about 165 um on a side. The gate list's tallest macro is the 84 um 256x256, and the gate list fits at 40%.
+abt_egate alone has more than 50,000 cells (see the unit synthesis above), too many for one layout run here, so `make pnr` lays it out as the four submodules that it instantiates. Each part is laid out from the same config and SDC and must meet the same sign-off rule as a unit. `bash syn/run_pnr.sh abt_egate_gcl` lays out the gate list in `build/pnr-egate_gcl/`, and `run_synth.sh` takes a submodule the same way. A submodule run reads the packages, `rtl/common/` and every file of its unit, which is named by the first two parts of the module name (`abt_egate` here), and makes the submodule the top. `LAYOUT_SIZES=1` reaches `abt_egate_queue` and `abt_egate_select` through their own `NumCells`. The queue holds three 2048x39 macros, so its core is filled to 12%. At 40% it would be about 165 um on a side. The gate list's tallest macro is the 84 um 256x256, and the gate list fits at 40%.
 
-The hierarchy is shown below with the figures of each module synthesized alone (`bash syn/run_synth.sh <module>`, full size, slack in picoseconds at the slow corner). No run had a failing endpoint.
+The hierarchy is shown below with the figures of each module synthesized alone (`bash syn/run_synth.sh <module>`, full size, slack in picoseconds at the slow corner), all on `814970c` (2026-12-21). No run had a failing endpoint.
 
 | Module | Instance in abt_egate | Cells | Macros | Worst slack | Layout run |
 |---|---|---|---|---|---|
@@ -110,7 +103,7 @@ The hierarchy is shown below with the figures of each module synthesized alone (
 
 At the layout sizes the queue has 5,966 cells and the same macros, and the select has 8,651 cells. The other parts have no size parameter. The four parts alone add up to 57,611 cells, more than abt_egate flat, because a flat synthesis can merge and remove logic across the submodule boundaries. The gate list is the largest run. About 6,500 of its cells are its own logic, which merges the two lists across a pending switch for selection, and the rest are its four submodules.
 
-No run lays out abt_egate's own logic. That is four AND gates that hold off the seq and hold handshakes until initialization is done, and a hierarchical synthesis of abt_egate (`SYNTH_HIERARCHICAL=1`) leaves exactly these four cells at its top. Nothing checks the wiring between the parts or the timing of paths that cross them, because every part's ports get the SDC's 556 ps budget instead. Some paths cross three parts in one cycle, for example from tx's ready FIFO through `tx_room`, the selection and the queue to `seq_egate_ready`. The worst of them had +463.8 ps of slack in the hierarchical synthesis, before placement.
+No run lays out abt_egate's own logic. That is four AND gates that hold off the seq and hold handshakes until initialization is done, and a hierarchical synthesis of abt_egate (`SYNTH_HIERARCHICAL=1`) leaves exactly these four cells at its top. Nothing checks the wiring between the parts or the timing of paths that cross them, because every part's ports get the SDC's 556 ps budget instead. Some paths cross three parts in one cycle, for example from tx's ready FIFO through `tx_room`, the selection and the queue to `seq_egate_ready`. The worst of them had +463.8 ps of slack in a hierarchical synthesis of the same version, before placement.
 
 ### What the layout build changes for software
 
@@ -132,26 +125,28 @@ The layout build does not contain the 14 2048x39 data macros per direction and t
 
 ### Results
 
-Four units and one part of abt_egate have been signed off. Each was laid out with `bash syn/run_pnr.sh <unit>`, and its script reports the layout as meeting sign-off at both corners. Slack is in picoseconds from the extracted parasitics of the final database, and the total negative slack was 0 in every column. abt_tbase was laid out with its core filled to 12%, before units without macros went to 40%, and has not been laid out again. parse and csr ran at 40%, side by side with the stamp run and with simulations on 8 cores (`NUM_CORES=4`), and took 106 and 72 minutes. abt_seq ran at its full 256 streams with its state RAM in four 256x32 macros, at 40%, with `NUM_CORES=6` beside simulations, and took 103 minutes. Its run predates the macro hold target of `config.mk`. `abt_egate_tx` ran at 40% with `NUM_CORES=6` and took 40 minutes.
+No unit meets the pass rule above yet. Every run below was made with `bash syn/run_pnr.sh <unit>` on the version in its row. Slack is in picoseconds from the extracted parasitics of the final database, and the total negative slack was 0 wherever none is given.
 
-| Unit | Standard cells | Macros | Standard cell area | Die area | Signal nets, unrouted | Router DRC violations | Setup WC | Setup BC | Hold WC | Hold BC |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `abt_tbase` | 18,566 | 0 | 2,468 um² | 18,301 um² | 21,154, 0 | 0 | +1,334.3 | +1,817.8 | +41.9 | +14.0 |
-| `abt_parse` | 12,303 | 0 | 1,793 um² | 4,409 um² | 12,584, 0 | 0 | +1,503.9 | +1,890.6 | +25.7 | +22.8 |
-| `abt_csr` | 21,757 | 0 | 2,832 um² | 6,454 um² | 24,918, 0 | 0 | +1,083.9 | +1,713.6 | +42.7 | +33.2 |
-| `abt_seq` | 29,848 | 4 (256x32) | 4,138 um² | 13,455 um² | 30,636, 0 | 0 | +1,029.9 | +1,606.7 | +72.4 | +8.0 |
-| `abt_egate_tx` | 15,555 | 0 | 2,086 um² | 5,025 um² | 16,202, 0 | 0 | +923.5 | +1,477.8 | +87.8 | +42.8 |
+The five runs in the first table met the pass rule as it stood before the slew and load check was added. Their reports were not kept, so nothing is known about their slew and load, and all five are being laid out again. The RTL of abt_tbase and abt_csr has changed since their runs. abt_tbase ran with its core filled to 12%, before units without macros went to 40%. parse and csr ran at 40%, side by side with the stamp run and with simulations on 8 cores (`NUM_CORES=4`), and took 106 and 72 minutes. abt_seq ran at its full 256 streams with its state RAM in four 256x32 macros, at 40%, with `NUM_CORES=6` beside simulations, and took 103 minutes. Its run predates the macro hold target of `config.mk`. `abt_egate_tx` ran at 40% with `NUM_CORES=6` and took 40 minutes.
 
-abt_stamp went through the whole flow twice and misses sign-off on hold both times. Every net is routed and the router left no DRC violation, but hold slack is negative at both corners. The first run had no hold margin (`NUM_CORES=3`, 145 minutes). The second ran with the 25 ps margin of `config.mk` (`NUM_CORES=4`, 188 minutes, on a machine shared with simulations) and came out slightly worse, so the margin of the flow's repair, which works on estimated parasitics, does not reach the paths that fail after extraction. Both runs fail on the same two paths, from `enqueue_cell_q[10]` and `enqueue_cell_q[0]` through one inverter into the write data pins `wd_in[10]` and `wd_in[0]` of the queue link RAM. After global routing the repair saw them at +27 ps at BC, above its margin. The extra margin at macro pins comes from this analysis. Running only CTS and global routing with it, from the placement of the second run, added 20 hold buffers and put every macro pin at +75.6 ps or more at BC on estimated parasitics. Detailed routing and extraction have not been run with it, so the miss stands with the first run's figures as the best.
+| Unit | RTL | Standard cells | Macros | Standard cell area | Die area | Signal nets, unrouted | Router DRC violations | Setup WC | Setup BC | Hold WC | Hold BC |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `abt_tbase` | `7a2177b` (2026-12-20) | 18,566 | 0 | 2,468 um² | 18,301 um² | 21,154, 0 | 0 | +1,334.3 | +1,817.8 | +41.9 | +14.0 |
+| `abt_parse` | `333f0e8` (2026-12-20) | 12,303 | 0 | 1,793 um² | 4,409 um² | 12,584, 0 | 0 | +1,503.9 | +1,890.6 | +25.7 | +22.8 |
+| `abt_csr` | `eea20cd` (2026-12-20) | 21,757 | 0 | 2,832 um² | 6,454 um² | 24,918, 0 | 0 | +1,083.9 | +1,713.6 | +42.7 | +33.2 |
+| `abt_seq` | `0112e71` (2026-12-20) | 29,848 | 4 (256x32) | 4,138 um² | 13,455 um² | 30,636, 0 | 0 | +1,029.9 | +1,606.7 | +72.4 | +8.0 |
+| `abt_egate_tx` | `a5b19a4` (2026-12-21) | 15,555 | 0 | 2,086 um² | 5,025 um² | 16,202, 0 | 0 | +923.5 | +1,477.8 | +87.8 | +42.8 |
+
+abt_stamp went through the whole flow twice on `0112e71` (2026-12-20), before the slew and load check, and misses sign-off on hold both times. Every net is routed and the router left no DRC violation, but hold slack is negative at both corners. The first run had no hold margin (`NUM_CORES=3`, 145 minutes). The second ran with the 25 ps margin of `config.mk` (`NUM_CORES=4`, 188 minutes, on a machine shared with simulations) and came out slightly worse, so the margin of the flow's repair, which works on estimated parasitics, does not reach the paths that fail after extraction. Both runs fail on the same two paths, from `enqueue_cell_q[10]` and `enqueue_cell_q[0]` through one inverter into the write data pins `wd_in[10]` and `wd_in[0]` of the queue link RAM. After global routing the repair saw them at +27 ps at BC, above its margin. The extra margin at macro pins comes from this analysis. Running only CTS and global routing with it, from the placement of the second run, added 20 hold buffers and put every macro pin at +75.6 ps or more at BC on estimated parasitics. Detailed routing and extraction have not been run with it, so the miss stands with the first run's figures as the best.
 
 | Unit | Run | Standard cells | Macros | Standard cell area | Die area | Signal nets, unrouted | Router DRC violations | Setup WC | Setup BC | Hold WC | Hold BC |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `abt_stamp` | no margin | 19,510 | 1 (2048x39) | 2,598 um² | 48,126 um² | 20,254, 0 | 0 | +1,305.4 | +1,494.1 | -0.6 (TNS -0.6) | -12.6 (TNS -25.1) |
 | `abt_stamp` | 25 ps margin | 19,954 | 1 (2048x39) | 2,631 um² | 48,126 um² | 20,698, 0 | 0 | +1,306.3 | +1,494.7 | -1.2 (TNS -1.2) | -13.7 (TNS -25.4) |
 
-Two more runs stopped before routing. abt_bufm stopped in the floorplan, because with the 2 um halo the macro placer left a 1 um channel between its macros that the power grid could not fill. A floorplan with a 5 um halo completed, and `config.mk` now gives bufm that halo, but the unit has not been laid out with it. `abt_egate_select` stopped in CTS. Its hold repair found 1,059 failing endpoints, at worst -119.9 ps on the asynchronous reset pin of a flop, which a unit run feeds from the `rst_n` port. The repair inserted 2,245 buffers, reached the flow's buffer limit and stopped with -59.8 ps left at `local_q[31]`, a flop loaded straight from the `tbase_local_time` port. The 56 ps minimum input delay is referenced to the clock at the port, while the flops' clock arrives later, so such paths need long hold chains. Which endpoints made up the rest was not analysed. This is the first attempt at that part.
+Two more runs stopped before routing. abt_bufm, on `71ae3b6` (2026-12-21), stopped in the floorplan, because with the 2 um halo the macro placer left a 1 um channel between its macros that the power grid could not fill. A floorplan with a 5 um halo completed, and `config.mk` now gives bufm that halo, but the unit has not been laid out with it. `abt_egate_select`, on `808ed69` (2026-12-20), stopped in CTS. Its hold repair found 1,059 failing endpoints, at worst -119.9 ps on the asynchronous reset pin of a flop, which a unit run feeds from the `rst_n` port. The repair inserted 2,245 buffers, reached the flow's buffer limit and stopped with -59.8 ps left at `local_q[31]`, a flop loaded straight from the `tbase_local_time` port. The 56 ps minimum input delay is referenced to the clock at the port, while the flops' clock arrives later, so such paths need long hold chains. Which endpoints made up the rest was not analysed. This is the first attempt at that part.
 
-abt_hold and the parts `abt_egate_gcl` and `abt_egate_queue` have not been laid out. At full size `abt_hold` has 29,187 cells and 5 macros, and at the layout sizes `abt_bufm` has 20,188 cells and 9 macros. The parts of abt_egate are listed under abt_egate in parts.
+abt_hold and the parts `abt_egate_gcl` and `abt_egate_queue` have not been laid out. Their synthesis figures are given above.
 
 ## Gate-level simulation
 
@@ -183,7 +178,7 @@ Each step prints its check and cycle counts, and the target ends with `make gate
 
 ### Results
 
-Measured with one `make gates` that synthesized the netlist of the current design, on a machine shared with a CI run.
+Measured with one `make gates` on `d40a675` (2026-12-20) that synthesized its netlist, on a machine shared with a CI run. The RTL of tbase, csr, bufm, hold, egate and abt_top has changed since, and `make gates` has not been run on it.
 
 | Step | Result | Checks | Cycles | Wall time |
 |---|---|---|---|---|
@@ -193,9 +188,9 @@ Measured with one `make gates` that synthesized the netlist of the current desig
 | Reset from X, netlist in Icarus | pass | 824 | 56 | 60 s, of which 27 s compiling |
 | Traffic both ways, netlist in Verilator | pass | 43 | 2,892 | 6.2 min (flatten 1.3 min, build 4.9 min) |
 
-The whole target took 27 minutes, and the netlist took exactly as many cycles as the RTL. An earlier design (before egate was cut down) gave the same results with 279,131 cells, and seeds 2 to 4 passed on that netlist as well. The flattening and the Verilator front end each peak at about 3.7 GB, one after the other.
+The whole target took 27 minutes, and the netlist took exactly as many cycles as the RTL. The flattening and the Verilator front end each peak at about 3.7 GB, one after the other.
 
-Both netlist checks were also run on faulty copies of that earlier netlist, outside the target. With `rst_n` high for the first 8 cycles, the reset testbench found every control output and `time_o` at X on the netlist. With one OR gate before the flop of `m_radio_tdata[12]` changed to an AND in the flattened netlist, the traffic testbench failed on every `m_radio` frame (5 errors).
+On the netlist of `2569fa5` (2026-12-20), which had 294,720 cells, the traffic run also passed with seeds 2 to 4, and both netlist checks were run on faulty copies outside the target. With `rst_n` high for the first 8 cycles, the reset testbench found every control output and `time_o` at X on the netlist. With one OR gate before the flop of `m_radio_tdata[12]` changed to an AND in the flattened netlist, the traffic testbench failed on every `m_radio` frame (5 errors).
 
 ### What is not run
 
