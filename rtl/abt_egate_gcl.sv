@@ -274,10 +274,14 @@ module abt_egate_gcl
     assign opening_gates[c] = (admin_first[c] != '0);
   end
 
-  // Close of each class across the switch: a gate still open at the instant
-  // closes where the new list first closes it. The running entry closes a
-  // class at its start plus the class's run, and we carry every close as a
-  // time relative to local time, which selection brings up to date.
+  // Close of each class across a pending switch. A frame that starts before
+  // W must end before its gate closes under the running list and, if it
+  // runs past W, before W + r under the new list, so we take the earlier of
+  // the two. The running close still matters past W because a later request
+  // or entry write can move the switch and leave the running list in force.
+  // From the switch clock until the running entry is found, W + r alone
+  // applies. Every close is carried relative to local time, which selection
+  // brings up to date.
   logic [       31:0]       elapsed_q;
   logic [Classes-1:0][31:0] close_rel_a_q;
   logic                     admin_ready_a_q;
@@ -288,15 +292,38 @@ module abt_egate_gcl
   logic                     opening_a_q;
   logic [Classes-1:0][31:0] close_out_q;
   logic [Classes-1:0]       never_out_q;
-  logic [Classes-1:0]       open_at_bound;
+  logic [Classes-1:0][31:0] first_used;
+  logic [Classes-1:0][31:0] new_close;
+  logic [Classes-1:0]       running_first;
+  logic [Classes-1:0]       take_new;
 
-  // Times relative to now, within 2^31 ns either way
-  function automatic logic not_before(input logic [31:0] later, input logic [31:0] earlier);
-    return $signed(later) >= $signed(earlier);
+  // Whether close < bound + first, with close and bound relative to now
+  // (signed) and first a run (unsigned). The three operands go through one
+  // carry-save level and a single 35-bit add that runs beside the add of
+  // bound + first, so no compare waits for that sum. The +2 of the two
+  // negations enters as the low bit of the shifted carries and the carry in.
+  function automatic logic before_sum(input logic [31:0] close, input logic [31:0] bound,
+                                      input logic [31:0] first);
+    logic [33:0] wide_close;
+    logic [33:0] neg_bound;
+    logic [33:0] neg_first;
+    logic [33:0] partial;
+    logic [32:0] carries;
+    wide_close = {{2{close[31]}}, close};
+    neg_bound = ~{{2{bound[31]}}, bound};
+    neg_first = ~{2'b00, first};
+    partial = wide_close ^ neg_bound ^ neg_first;
+    carries    = (wide_close[32:0] & neg_bound[32:0]) | (wide_close[32:0] & neg_first[32:0]) |
+                 (neg_bound[32:0] & neg_first[32:0]);
+    return 1'(({partial, 1'b1} + {carries, 2'b11}) >> 34);
   endfunction
 
-  for (genvar c = 0; c < Classes; c++) begin : g_bound
-    assign open_at_bound[c] = old_never_a_q[c] || not_before(close_rel_a_q[c], bound_rel_a_q);
+  for (genvar c = 0; c < Classes; c++) begin : g_across
+    assign first_used[c] = admin_ready_a_q ? admin_first[c] : 32'd0;
+    assign new_close[c] = bound_rel_a_q + first_used[c];
+    assign running_first[c] = before_sum(close_rel_a_q[c], bound_rel_a_q, first_used[c]);
+    assign take_new[c]      = apply_a_q && (opening_a_q || old_never_a_q[c] ||
+                                            (!new_never_a_q[c] && !running_first[c]));
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -326,8 +353,8 @@ module abt_egate_gcl
       end
 
       for (int c = 0; c < Classes; c++) begin
-        if (apply_a_q && (open_at_bound[c] || opening_a_q)) begin
-          close_out_q[c] <= bound_rel_a_q + (admin_ready_a_q ? admin_first[c] : 32'd0);
+        if (take_new[c]) begin
+          close_out_q[c] <= new_close[c];
           never_out_q[c] <= new_never_a_q[c];
         end else begin
           close_out_q[c] <= close_rel_a_q[c];

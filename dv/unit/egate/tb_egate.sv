@@ -2574,6 +2574,189 @@ module tb_egate;
     end
   endtask
 
+  // Switch instant moved under a committed frame. The running list closes
+  // class 0 for the first half of its 8 us cycle, the pending list opens it
+  // for the first half of its own, and W lies 100 ns before the running list
+  // closes class 0. A 400-byte class 0 frame (468 ns with the allowance)
+  // reaches its queue head about 140 ns before W. An entry write to the
+  // pending list or a change request with the same values then moves the
+  // switch, before W, in the first clock whose local time is at or past W,
+  // or in the switch clock after it. The running list stays in force, so the
+  // frame must wait for its next window there. Without an event, or with an
+  // entry write after the switch clock, the switch stays at W and the frame
+  // starts in the new list's first window.
+  longint move_w = -1;
+  longint move_w_cyc;
+  longint move_switch_cyc;
+
+  always @(posedge clk) begin
+    if (move_w >= 0 && move_w_cyc < 0 && longint'(local_time.ns) >= move_w) move_w_cyc <= cyc;
+    if (u_dut.u_gcl.switch_now) move_switch_cyc <= cyc;
+  end
+
+  // One-clock strobe of an entry write of the pending list's entry 0 or a
+  // change request, in the first clock whose local time is at or past at_ns
+  // and later_clocks after that
+  task automatic strobe_at(bit request, longint at_ns, int later_clocks, output longint strobe_cyc,
+                           output longint strobe_ns);
+    @(negedge clk);
+    while (longint'(local_time.ns) < at_ns) @(negedge clk);
+    repeat (later_clocks) @(negedge clk);
+    strobe_cyc = cyc;
+    strobe_ns  = longint'(local_time.ns);
+    if (request) begin
+      qbv_ctl.change_request <= 1'b1;
+    end else begin
+      qbv_ctl.entry_write    <= 1'b1;
+      qbv_ctl.entry_index    <= '0;
+      qbv_ctl.entry.gates    <= 8'hFF;
+      qbv_ctl.entry.interval <= 32'd4000;
+    end
+    @(negedge clk);
+    qbv_ctl.change_request <= 1'b0;
+    qbv_ctl.entry_write    <= 1'b0;
+  endtask
+
+  typedef struct {
+    string  name;
+    bit     event_on;
+    bit     request;
+    longint at_from_w;
+    int     later_clocks;
+    bit     moves;
+  } move_case_t;
+
+  task automatic test_switch_move();
+    move_case_t        cases     [6] = '{
+        '{"no event", 0, 0, 0, 0, 0},
+        '{"entry write 35 ns before W", 1, 0, -35, 0, 1},
+        '{"change request 6 ns before W", 1, 1, -6, 0, 1},
+        '{"entry write in the first clock at W", 1, 0, 0, 0, 1},
+        '{"change request in the switch clock", 1, 1, 0, 1, 1},
+        '{"entry write after the switch clock", 1, 0, 0, 2, 0}
+    };
+    bit          [7:0] run_gates     [64];
+    longint            run_iv        [64];
+    bit          [7:0] new_gates     [64];
+    longint            new_iv        [64];
+    gate_model_c       run_list;
+    gate_model_c       new_list;
+    longint            t_req;
+    longint            base;
+    longint            sw;
+    longint            w;
+    longint            w_in_force;
+    longint            strobe_cyc;
+    longint            strobe_ns;
+    longint            start;
+    int                switches;
+    eth_duty         = 45;
+    eth_paced        = 1;
+    gate_model       = new();
+    gate_check_after = 64'h7FFF_FFFF_FFFF_FFFF;
+    qbv_ctl.enable <= 1'b1;
+
+    run_gates[0] = 8'hFE;
+    run_iv[0]    = 4000;
+    run_gates[1] = 8'hFF;
+    run_iv[1]    = 4000;
+    new_gates[0] = 8'hFF;
+    new_iv[0]    = 4000;
+    new_gates[1] = 8'hFE;
+    new_iv[1]    = 4000;
+
+    foreach (cases[n]) begin
+      frame_c f;
+
+      // Running list
+      list_gates = run_gates;
+      list_iv    = run_iv;
+      load_list(2);
+      base = longint'(local_time.ns) + 9000;
+      change_request(base, 8000, 2, t_req);
+      sw = expected_switch(base, 8000, t_req);
+      await_switch(sw, 10000);
+      gate_model.load(sw, 8000, 2, run_gates, run_iv);
+      run_list = new();
+      run_list.load(sw, 8000, 2, run_gates, run_iv);
+
+      // Pending list, due 100 ns before the running list closes class 0
+      w = run_list.cycle_start(longint'(local_time.ns) + 20000) + 8000 - 100;
+      list_gates = new_gates;
+      list_iv    = new_iv;
+      load_list(2);
+      change_request(w, 8000, 2, t_req);
+      if (expected_switch(w, 8000, t_req) != w) begin
+        $display("ERROR: stimulus: switch instant expected at the base %0d seen %0d", w,
+                 expected_switch(w, 8000, t_req));
+        errors++;
+      end
+      move_w_cyc      = -1;
+      move_switch_cyc = -1;
+      move_w          = w;
+
+      while (longint'(local_time.ns) < w - 150) @(posedge clk);
+      f = make_frame(400, 0, 0, 0);
+      send_seq(f);
+
+      strobe_cyc = -1;
+      switches   = switch_pulses;
+      if (cases[n].event_on) begin
+        strobe_at(cases[n].request, w + cases[n].at_from_w, cases[n].later_clocks, strobe_cyc,
+                  strobe_ns);
+      end
+      // An event after the switch clock comes after the switch pulse
+      w_in_force = cases[n].moves ? expected_switch(w, 8000, strobe_ns) : w;
+      if (switch_pulses == switches) begin
+        await_switch(w_in_force, 20000);
+      end else if (switch_seen_ns < w_in_force || switch_seen_ns > w_in_force + 14) begin
+        $display("ERROR: switch instant expected %0d seen local %0d", w_in_force, switch_seen_ns);
+        errors++;
+      end
+      gate_model.load(w_in_force, 8000, 2, new_gates, new_iv);
+      new_list = new();
+      new_list.load(w_in_force, 8000, 2, new_gates, new_iv);
+      wait_drained(20000);
+      move_w = -1;
+      if (!f.done) continue;
+
+      // The list in force: the running one up to the instant of the switch,
+      // the new one from it
+      check_across(f, run_list, new_list, w_in_force, cases[n].name);
+      start = longint'(f.start_local.ns);
+      $display("%s: strobe %0d and request %0d clocks from the first clock at W, switch %0d ns after W, frame %0d ns to %0d ns from W",
+               cases[n].name, cases[n].event_on ? strobe_cyc - move_w_cyc : 0,
+               f.raise_cyc - move_w_cyc, w_in_force - w, start - w,
+               start + (4 * (400 + 24) + 4) / 5 - w);
+
+      // Without an event the switch clock follows the first clock at W
+      if (!cases[n].event_on && move_switch_cyc != move_w_cyc + 1) begin
+        $display("ERROR: switch clock expected 1 clock after the first clock at W seen %0d",
+                 move_switch_cyc - move_w_cyc);
+        errors++;
+      end
+
+      // A moved switch leaves the frame to the running list's next window,
+      // which opens 4,100 ns after W; otherwise it starts in the new list's
+      // first window
+      if (cases[n].moves && (start < w + 4100 || start >= w + 8100)) begin
+        $display("ERROR: %s: start expected in the running list's window [W + 4100, W + 8100) seen %0d ns from W",
+                 cases[n].name, start - w);
+        errors++;
+      end
+      if (!cases[n].moves && (start < w || start >= w + 4000)) begin
+        $display("ERROR: %s: start expected in the new list's window [W, W + 4000) seen %0d ns from W",
+                 cases[n].name, start - w);
+        errors++;
+      end
+      wait_cycles(100);
+    end
+    if (drop_pulses != 0) begin
+      $display("ERROR: drops expected 0 seen %0d", drop_pulses);
+      errors++;
+    end
+  endtask
+
   // Held frames on an idle port whose S + need lies a few ns before, at or
   // after the close of their window. Class 4 is open for the first 10 us of
   // a 20 us cycle. A frame that fits starts 1 or 2 clocks after S, and one
@@ -2682,6 +2865,7 @@ module tb_egate;
       "switch_guard": test_switch_guard();
       "switch_request": test_switch_request();
       "switch_open":  test_switch_open();
+      "switch_move":  test_switch_move();
       "guard_edge":   test_guard_edge();
       "line_rate":    test_line_rate();
       default: begin
