@@ -265,8 +265,9 @@ the time from selection to the first beat. A head passes when
 
 where the S term applies to held frames only and close is the instant its
 gate next closes, counting every following entry in which it stays open.
-While a Qbv change is pending, close also takes the new list into account,
-as the Qbv section describes. A head whose need plus 32 ns exceeds the
+While a Qbv change is pending, close is the earlier of this instant and
+the first instant, at or after the switch, at which the new list has the
+gate closed, as the Qbv section describes. A head whose need plus 32 ns exceeds the
 longest open run of its class in the running list (and, while a change is
 pending, also in the new list) could never start. It is dropped and counted
 in R2E_DROP_GATE_WINDOW. For example, a held 60-byte frame needs 196 ns.

@@ -688,8 +688,10 @@ given in the egate section.
 
 On the wire the change starts earlier than the switch. While a change is
 pending, egate starts a frame only if it leaves the wire before its gate
-closes under the running list up to the switch instant and under the new
-list after it, and a head frame is counted in R2E_DROP_GATE_WINDOW only if
+closes under the running list and, if it runs past the switch instant,
+before its gate closes under the new list. A window that spans the switch
+instant is therefore not used across it, and the frame waits for the
+switch instead. A head frame is counted in R2E_DROP_GATE_WINDOW only if
 neither list has a window long enough for it. For 9 clocks after the
 switch a class may start a frame only if the new list opens its gate at
 the cycle start, and the frame must leave before that first window
@@ -697,13 +699,20 @@ closes. For about 85 clocks after a time step only classes whose gate is
 open in every entry of the list in force may start a frame. Egate chooses
 no frame in the cycle of a CHANGE write, of a QBV_ENTRY_CTRL write while
 CHANGE_PENDING is 1, or of ENABLE being set, nor in the four cycles
-after it, so every frame chosen later is judged against the new values. A
-frame already chosen or on the wire is not recalled. It still leaves the
-wire before the switch, because the margin is longer than a 9,212-byte
-frame on the wire (7,389 ns) plus the 128 ns start allowance. An entry
-write to the pending list counts as a new request with the same base time,
-cycle time and length, so the switch moves to a cycle start at least
-8,192 ns after the write.
+after it, so every frame chosen later is judged against the new values.
+
+A CHANGE while a change is pending, or an entry write to the pending list,
+moves the switch to a cycle start at least 8,192 ns after the write. An
+entry write counts as a new request with the same base time, cycle time
+and length. The running list stays in force until the new instant. A
+frame already chosen or on the wire is not recalled. It leaves the wire
+before its gate closes under the running list, and before the new instant
+because the margin is longer than a 9,212-byte frame on the wire
+(7,389 ns) plus the 128 ns start allowance. Egate takes the switch in the
+cycle after the first cycle in which local time is at or past the instant
+(one cycle later in the rare case given in the egate section). A write
+whose ``pready`` falls in either of these two cycles, after local time has
+reached the instant, still moves the switch in the same way.
 
 Stream tables
 ~~~~~~~~~~~~~

@@ -176,24 +176,17 @@ instants change together.
 Guard band across a switch
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-While a change is pending, a frame must also fit the list that takes over
-at the switch instant W. We replace the close instant of every class whose
-gate is still open at W under the running list (its close is at or after
-W, or it never closes) by W + r, where r is how long the new list keeps the
-gate open from its cycle start. r is 0 if the new list starts with the gate
-closed, and the class has no close if the new list never closes it. A class
-whose gate closes before W keeps its close. The head then passes the same
-test as above, so a frame started before W ends before its class's gate
-closes under whichever list runs at each instant of its transmission.
-
-Until W is known (75 clocks after the request, or after a realignment), we
-use the earliest instant the switch can have, T + 8,192 ns with T the local
-time when the computation starts, and r = 0. Until the new list's run
-table is ready we use r = 0. Both only delay frames. A step, a new request
-and an entry write to the pending list make W unknown again in their own
-clock, so a known W never outlives the time base or the list it was
-computed from. The bound applies while
-``enable`` is 1 and W lies within 2\ :sup:`30` ns of local time.
+While a change is pending, a frame that starts before the switch instant W
+must fit both lists. We judge each head against the earlier of two
+instants: the close of its gate under the running list, and W + r, where r
+is how long the new list keeps the gate open from its cycle start. r is 0
+if the new list starts with the gate closed, and there is no W + r if the
+new list never closes the gate. A class that never closes under the
+running list takes W + r, and a class whose gate closes before W keeps its
+running close, which is the earlier one anyway. The head then passes the
+same test as above, so a frame started before W ends before its gate closes
+under the running list and, if it runs past W, before its gate closes under
+the new list.
 
 For example, take a running list that keeps class 2 open throughout, and
 a switch at W to a list whose cycle starts with class 2 closed for 2 us and
@@ -204,20 +197,53 @@ kept class 2 open for its first 10 us, the close would be W + 10,000 ns,
 13 us away, and the frame would start at once and leave the wire at about
 W + 4,400 ns.
 
-Because selection pauses in the clock of ``change_request`` (or of the
-entry write) and the four clocks after it, every frame whose bufm request
-is raised after that clock is judged against the new bound. A frame whose
-request is raised in that clock or earlier was chosen before the request.
-It leaves as committed and is not judged again. The switch lies at least
-8,192 ns after the request, which is longer than the longest frame on the
-wire (9,212 bytes, 7,389 ns) plus the start allowance, so such a frame
-always leaves the wire before W.
+Until W is known (75 clocks after the request, or after a realignment), we
+use the earliest instant the switch can have, T + 8,192 ns with T the local
+time when the computation starts, and r = 0. Until the new list's run
+table is ready we use r = 0. Both only delay frames. A step, a new request
+and an entry write to the pending list make W unknown again in their own
+clock, so a known W never outlives the time base or the list it was
+computed from. The bound applies while ``enable`` is 1 and W lies within
+2\ :sup:`30` ns of local time.
 
-For example, a 9,212-byte class 0 frame is requested while the running
-list keeps class 0 open, and a change request follows 2 clocks later with
-a switch at W = T + 8,392 ns to a list that closes class 0 for its first
-2 us. The frame starts within the 128 ns allowance of its request and
-leaves the wire at least 850 ns before W.
+We need the running close as well as W + r because W can still move after
+a frame has been committed. A change request that replaces the pending
+change, or an entry write to the pending list, drops W and computes a new
+instant at least 8,192 ns after the write, and the running list stays in
+force until then. A frame committed before the write is not judged again.
+It ends before its gate closes under the running list, and it ends before
+the new instant, because no frame takes 8,192 ns from its request to its
+end (9,212 bytes take 7,389 ns on the wire, plus the 128 ns allowance). It
+therefore never runs into a closed gate, wherever the switch ends up.
+
+The price is a window that spans the switch, open at the end of the running
+list and at the start of the new one. A frame that starts before W cannot
+use it across W. It waits and starts at the switch, where selection takes
+the new list's first run at once (see Finding the running entry).
+
+For example, take a running list with an 8 us cycle that closes class 0
+for the first 4 us and opens it for the second, and a new list with the
+same cycle that opens class 0 for its first 4 us. W lies 100 ns before the
+running list closes class 0. A 400-byte class 0 frame (340 + 128 ns) is at
+the head 140 ns before W. Its close is the earlier of W + 100 ns and
+W + 4,000 ns, 240 ns away, so it waits. If the switch happens at W, the
+frame starts about 50 ns after W and leaves the wire by W + 400 ns. If an
+entry write 35 ns before W moves the switch to W + 16,000 ns, the running
+list closes class 0 at W + 100 ns as planned and the frame starts in its
+next window, 4,100 ns after W. Judged against W + 4,000 ns alone, it would
+have started about 100 ns before W and stayed on the wire 140 ns into the
+closed gate.
+
+Selection pauses in the clock of ``change_request`` (or of the entry
+write) and the four clocks after it, so every frame whose bufm request is
+raised after that clock is judged against the new bound. A frame whose
+request is raised in that clock or earlier was chosen before the request
+and leaves as committed, as described above. For example, a 9,212-byte
+class 0 frame is requested while the running list keeps class 0 open, and
+a change request follows 2 clocks later with a switch at W = T + 8,392 ns
+to a list that closes class 0 for its first 2 us. The frame starts within
+the 128 ns allowance of its request and leaves the wire at least 850 ns
+before W.
 
 Gate-window drop
 ^^^^^^^^^^^^^^^^
@@ -341,10 +367,22 @@ clamped to the cycle time as described above. It writes the offsets in
 rows of eight and leaves the gates and duration of each entry in its table
 row. The two backward passes read those rows back and build the table.
 
-When local time reaches the instant and the run table is ready, the banks
-swap, ``egate_csr_qbv_switched`` pulses, ``change_pending`` falls and the
-engine looks up the running entry of the new list (see below), which is
-the first entry with a nonzero interval.
+The switch is taken once the run table is ready, in the clock after the
+first clock in which local time is at or past the instant, because the
+compare uses local time registered once. If the high word of local time
+changes from the clock before that first clock to the first clock itself,
+the switch comes one clock later, because the high words are compared a
+clock late. From the clock after the switch clock the banks are swapped,
+``egate_csr_qbv_switched`` pulses, ``change_pending`` is low and the engine
+looks up the running entry of the new list (see below), which is the first
+entry with a nonzero interval.
+
+A change request or an entry write to the pending list that egate sees
+after local time has reached the instant, in the first clock at or past it
+or in the switch clock, still replaces the pending change. Local time is
+then less than two clocks (5.6 ns) past the instant. The switch does not
+happen there but at the new instant, at least 8,192 ns after the write,
+and the running list stays in force until then.
 
 For example, a request with base 0 and a 1 ms cycle made when local time
 is 1,700,000,000,867,968,428 ns gives T' = ...867,972,524 ns and a switch at
@@ -545,30 +583,31 @@ whatever frame is open. ``egate_csr_sent`` does not pulse for this beat.
 Where requests meet
 ^^^^^^^^^^^^^^^^^^^
 
-=====================================================  ============================================================
-case                                                   outcome
-=====================================================  ============================================================
-change request while another is pending                the new request replaces it, the old list never comes into force
-entry write while a change is pending                  a new request with the same base, cycle time and length
-entry write while no change is pending                 the admin bank changes, the running list does not
-change request in the clock of a switch                the switch waits, the new request is computed
-step while a change is pending                         the instant is dropped in the step's clock and computed again after the realignment
-step written while a realignment runs                  held in tbase until the remainder engine is idle, settled 167 clocks after the first
-change request while tbase_step_busy is high           its computation starts once busy falls, and again after the step
-step and change request together                       realignment first, then the switch instant
-switch while a realignment runs                        cannot happen, a step drops the instant and a miss follows a switch
-``enable`` toggled                                     takes effect in the next clock, the list keeps running
-read-back of the address being written                 the old value, then the new one a clock later
-read-back address change with an entry write           the entry shows one clock later, abt_csr never does both
-seq and hold valid together                            hold first
-enqueue during a dequeue                               the enqueue waits one or two clocks
-drop candidate and send candidate together             the drop goes first
-entry shorter than 6 clocks                            lengthened, the next entry ends on time
-switch or step between a frame's request and start     the frame leaves as committed, its gate is not checked again
-change request or pending entry write, frame on wire   the frame is not judged against the new list again
-frame request near a change request or rewrite         one requested in that clock or earlier leaves as committed, a later one is judged against the new list
-head eligible within 4 clocks of a request or step     chosen 5 clocks after it, once the verdict is current
-=====================================================  ============================================================
+=========================================================================================  ===============================================================================================================================
+case                                                                                       outcome
+=========================================================================================  ===============================================================================================================================
+change request while another is pending                                                    the new request replaces it, the old list never comes into force, and the running list stays in force until the new instant
+entry write while a change is pending                                                      a new request with the same base, cycle time and length, so the switch moves to a cycle start at least 8,192 ns after the write
+entry write while no change is pending                                                     the admin bank changes, the running list does not
+change request or pending entry write after local time reaches W, before the switch clock  no switch at W, it replaces the pending change like any other, and the running list stays in force until the new instant
+change request or pending entry write in the switch clock                                  the same, the switch waits and the new request is computed
+step while a change is pending                                                             the instant is dropped in the step's clock and computed again after the realignment
+step written while a realignment runs                                                      held in tbase until the remainder engine is idle, settled 167 clocks after the first
+change request while tbase_step_busy is high                                               its computation starts once busy falls, and again after the step
+step and change request together                                                           realignment first, then the switch instant
+switch while a realignment runs                                                            cannot happen, a step drops the instant and a miss follows a switch
+``enable`` toggled                                                                         takes effect in the next clock, the list keeps running
+read-back of the address being written                                                     the old value, then the new one a clock later
+read-back address change with an entry write                                               the entry shows one clock later, abt_csr never does both
+seq and hold valid together                                                                hold first
+enqueue during a dequeue                                                                   the enqueue waits one or two clocks
+drop candidate and send candidate together                                                 the drop goes first
+entry shorter than 6 clocks                                                                lengthened, the next entry ends on time
+switch or step between a frame's request and start                                         the frame leaves as committed, its gate is not checked again
+change request or pending entry write, frame on wire                                       the frame leaves as committed, it ends before its gate closes under the running list and before the new instant
+frame request near a change request or rewrite                                             one requested in that clock or earlier leaves as committed, a later one is judged against the new list
+head eligible within 4 clocks of a request or step                                         chosen 5 clocks after it, once the verdict is current
+=========================================================================================  ===============================================================================================================================
 
 Limits
 ^^^^^^
@@ -643,7 +682,9 @@ bufm request is raised in the five clocks after a change request, a pending
 entry write, a step or ``enable`` being set. The switch tests keep their
 own reference of the running list up to W and the new list after it, and
 check each frame against it, except one requested in the clock of the
-change request or earlier, which leaves as committed.
+change request or earlier, which leaves as committed. ``switch_move``
+checks every frame, with W the instant at which the new list actually came
+into force.
 
 The tests that check gates use a MAC model paced like a 10 Gb/s MAC, a
 beat every 2.3 clocks on average and 6 idle clocks after each frame,
@@ -679,5 +720,6 @@ switch_guard     a 9,212-byte class 0 frame ready 3 us before a switch to a list
 switch_request   a 9,212-byte class 0 frame and a change request, or an entry write to the pending list, from 6 clocks before its bufm request to 6 clocks after, with a new list that closes class 0 at W and one that keeps it open, 52 runs, every frame left as committed off the wire before any gate the new list closes
 guard_edge       held frames of 60, 1,514, 4,937 and 9,212 bytes whose S + need lies 3 or 1 ns before, at, or 1 or 3 ns after the close of their window
 switch_open      class 2 heads of 6,026 (the longest kept), 6,020, 5,000 and 1,000 bytes whose only window is the first 5 us of the new list, each sent in that first window
+switch_move      a 400-byte class 0 frame at the head 140 ns before W, with W 100 ns before the running list closes class 0 and the new list open for 4 us, and no event, an entry write 35 ns or a change request 6 ns before W, an entry write in the first clock at W, a change request in the switch clock or an entry write after it, each frame in the window the rule gives and off the wire before its gate closes under the list in force
 line_rate        300 back-to-back 60-byte frames from seq, from hold and from both into a MAC at exactly 10 Gb/s, with 8 and with 11 clocks of bufm latency, each frame started in the first clock the MAC is ready
 ===============  ==============================================================================================================================================
