@@ -633,20 +633,21 @@ The unit alone was synthesized onto ASAP7 and timed at the slow corner
 with ``bash syn/run_synth.sh abt_egate`` (2.778 ns, before placement).
 
 =========================  ===========================================================
-cells                      54,442
+cells                      55,050
 macros                     6 (3 fakeram7_2048x39, 1 fakeram7_256x256, 2 fakeram7_256x32)
-worst slack                +684.0 ps, TNS 0
-worst slack, gate list     +734.7 ps
+worst slack                +780.1 ps, TNS 0
+worst slack, gate list     +782.2 ps
 =========================  ===========================================================
 
 The three fakeram7_2048x39 macros hold the queues' next-pointer and entry
 RAMs, the fakeram7_256x256 the run table and the end rows, and the two
 fakeram7_256x32 the entries of both banks. The worst path lies in the
-class queues (``hold_egate_valid`` to the enqueue register).
+selection (``tbase_sched_time`` to a time-ahead register), with the class
+queues 4.5 ps behind (``hold_egate_valid`` to the enqueue register).
 
 A hierarchical run (``SYNTH_HIERARCHICAL=1``) gives the cells of each
-block. It keeps the blocks apart, so its total is 58,442 instead of
-53,805. It was run before the selection pause and the opening of a new
+block. It keeps the blocks apart, so its total of 58,442 is higher than
+a flat run gives. It was run before the selection pause and the opening of a new
 list were added (637 cells in the flat run) and has not been run since.
 
 =================================  ======  =====  ============================================

@@ -165,8 +165,8 @@ they set one.
 | Line and branch coverage of `rtl/` (194 tests, 16 exclusions with reasons) | 99.8% of lines (3,405 of 3,413), 99.1% of branches (1,471 of 1,484); every unit at least 99.3% of lines and 97.5% of branches | 90% each | `make coverage` |
 | Test-plan cover points and checker cover properties (same run) | 74 of 74 and 5 of 5 hit | all | `make coverage` |
 | Full-size synthesis, ASAP7, slow corner, 2.778 ns, before placement | 447,797 cells, 56 macros, worst slack +981.0 ps, TNS 0, measured before bufm and egate were cut down (see the unit rows) and not run since | 360 MHz | `make synth` |
-| abt_egate alone, gate list in RAM with the two-level lookup | 54,442 cells, 6 macros, worst slack +684.0 ps, TNS 0, measured before the step handshake, the 8,192 ns margin and the split of the gate list | 360 MHz | `bash syn/run_synth.sh abt_egate` |
-| abt_egate's four layout parts alone, full size | `abt_egate_gcl` 28,852 cells, 3 macros, +901.7 ps; `abt_egate_queue` 6,178 cells, 3 macros, +1,022.0 ps; `abt_egate_select` 8,651 cells, +1,112.8 ps; `abt_egate_tx` 13,930 cells, +1,406.9 ps; TNS 0 in each | 360 MHz | `bash syn/run_synth.sh abt_egate_<part>` |
+| abt_egate alone, gate list in RAM with the two-level lookup | 55,050 cells, 6 macros, worst slack +780.1 ps, TNS 0, on `319c5bf` | 360 MHz | `bash syn/run_synth.sh abt_egate` |
+| abt_egate's four layout parts alone, full size | `abt_egate_gcl` 30,197 cells, 3 macros, +994.6 ps; `abt_egate_queue` 6,178 cells, 3 macros, +1,022.0 ps; `abt_egate_select` 8,651 cells, +1,112.8 ps; `abt_egate_tx` 13,930 cells, +1,406.9 ps; TNS 0 in each | 360 MHz | `bash syn/run_synth.sh abt_egate_<part>` |
 | abt_bufm alone, full size and layout sizes | 19,495 cells, 19 macros, +1,272.9 ps; 20,188 cells, 9 macros, +1,311.6 ps, TNS 0, measured before the commit queue replaced the commit FIFO (it adds one macro) | 360 MHz | `bash syn/run_synth.sh abt_bufm [LAYOUT_SIZES=1]` |
 | abt_hold alone, full size | 29,187 cells, 5 macros, worst slack +1,414.7 ps, TNS 0, measured before the step handshake | 360 MHz | `bash syn/run_synth.sh abt_hold` |
 | abt_seq alone with the stale bits | 27,221 cells (was 24,003), 4 macros, worst slack +1,461 ps | 360 MHz | `bash syn/run_synth.sh abt_seq` |
@@ -208,7 +208,7 @@ These stand as of this version. Each is a line and a reason.
 - Counter saturation is checked only in the csr unit testbench (SEQ_GAP). The stamp's 16-bit sequence wrap is reached at the top level only by hop_seq_wrap in `make test-long` (about 10 minutes), because software has no way to start a stream's number near the wrap. CI covers the receiving window across the wrap (seq_wrap_window) and the stamp unit's wrap (stamp_seq_wrap). No top-level test reaches 2^32 events.
 - A coverage build can take a different random path from a plain build of the same test, so a test must pass on both. `make test` runs the coverage builds and the mutants run the plain ones.
 - The Ethernet stream CAM is about 120,000 cells.
-- abt_egate (53,805 cells alone) is past what one layout run takes here, so `make pnr` lays it out as its four submodules (`syn/README.md`, abt_egate in parts). No run checks the paths between the parts, whose ports get the SDC's 556 ps budget. The worst such path crosses tx, select and queue and had +463.8 ps before placement in a hierarchical synthesis.
+- abt_egate (55,050 cells alone) is past what one layout run takes here, so `make pnr` lays it out as its four submodules (`syn/README.md`, abt_egate in parts). No run checks the paths between the parts, whose ports get the SDC's 556 ps budget. The worst such path crosses tx, select and queue and had +463.8 ps before placement in a hierarchical synthesis.
 - Lowering a class reservation while that class holds cells can leave more than 1,901 cells charged, so a frame within its quota can then find no cell and be dropped as no buffer until the class drains. The register map says to change reservations only while that direction is idle, and the RTL does not enforce it.
 - Outside e2r_quota_exact, the top-level scoreboard marks frames near their quota as possibly refused with an 8-cell margin, so admission over quota is checked exactly only in that test, with `m_radio` stopped. The hold model also counts frames that the quota may refuse in its slot counts and largest admitted release time.
 - Unless a test sets `step_checks`, the scoreboard does not check the release of a held frame due within one step size after a forward step.

@@ -59,13 +59,13 @@ Worst path into each unit of the full design, from the same run:
 | u_r2e_parse | 2,260 | +1,715.3 | header register to the frame-end stage |
 | u_stamp | 6,791 | +1,700.2 | trailer preparation to the sequence counter flops |
 
-`bash syn/run_synth.sh <unit>` gives the same report for one unit alone. The table gives such runs, each on the version in its row, and the total negative slack was 0 in every one. The RTL of all three units has changed since.
+`bash syn/run_synth.sh <unit>` gives the same report for one unit alone. The table gives such runs, each on the version in its row, and the total negative slack was 0 in every one. The RTL of bufm and hold has changed since their runs.
 
 | Unit | Size | RTL | Cells | Macros | Worst slack |
 |---|---|---|---|---|---|
 | `abt_bufm` | full | `0112e71` (2026-12-20) | 19,495 | 19 | +1,272.9 |
 | `abt_bufm` | layout (`LAYOUT_SIZES=1`) | `0112e71` (2026-12-20) | 20,188 | 9 | +1,311.6 |
-| `abt_egate` | full | `808ed69` (2026-12-20) | 54,442 | 6 | +684.0 |
+| `abt_egate` | full | `319c5bf` (2026-12-21) | 55,050 | 6 | +780.1 |
 | `abt_hold` | full | `ee469c0` (2026-12-20) | 29,187 | 5 | +1,414.7 |
 
 ## Layout
@@ -88,11 +88,11 @@ When the flow is done, the script reads its final report, the router's DRC repor
 
 abt_egate alone has more than 50,000 cells (see the unit synthesis above), too many for one layout run here, so `make pnr` lays it out as the four submodules that it instantiates. Each part is laid out from the same config and SDC and must meet the same sign-off rule as a unit. `bash syn/run_pnr.sh abt_egate_gcl` lays out the gate list in `build/pnr-egate_gcl/`, and `run_synth.sh` takes a submodule the same way. A submodule run reads the packages, `rtl/common/` and every file of its unit, which is named by the first two parts of the module name (`abt_egate` here), and makes the submodule the top. `LAYOUT_SIZES=1` reaches `abt_egate_queue` and `abt_egate_select` through their own `NumCells`. The queue holds three 2048x39 macros, so its core is filled to 12%. At 40% it would be about 165 um on a side. The gate list's tallest macro is the 84 um 256x256, and the gate list fits at 40%.
 
-The hierarchy is shown below with the figures of each module synthesized alone (`bash syn/run_synth.sh <module>`, full size, slack in picoseconds at the slow corner), all on `814970c` (2026-12-21). No run had a failing endpoint.
+The hierarchy is shown below with the figures of each module synthesized alone (`bash syn/run_synth.sh <module>`, full size, slack in picoseconds at the slow corner), all on `814970c` (2026-12-21) except `abt_egate_gcl`, which was run again on `514ccbe` (2026-12-21) after its close stage changed. No run had a failing endpoint.
 
 | Module | Instance in abt_egate | Cells | Macros | Worst slack | Layout run |
 |---|---|---|---|---|---|
-| `abt_egate_gcl` | `u_gcl` | 28,852 | 3 | +901.7 | `abt_egate_gcl` |
+| `abt_egate_gcl` | `u_gcl` | 30,197 | 3 | +994.6 | `abt_egate_gcl` |
 | `abt_egate_list` | `u_gcl.u_list` | 309 | 2 (256x32) | +1,490.9 | in `abt_egate_gcl` |
 | `abt_egate_switch`, with `abt_egate_remainder` | `u_gcl.u_switch` | 4,723 | 0 | +1,133.1 | in `abt_egate_gcl` |
 | `abt_egate_engine`, with `abt_egate_lookup` | `u_gcl.u_engine` | 7,868 | 0 | +1,062.7 | in `abt_egate_gcl` |
@@ -101,7 +101,7 @@ The hierarchy is shown below with the figures of each module synthesized alone (
 | `abt_egate_select` | `u_select` | 8,651 | 0 | +1,112.8 | `abt_egate_select` |
 | `abt_egate_tx` | `u_tx` | 13,930 | 0 | +1,406.9 | `abt_egate_tx` |
 
-At the layout sizes the queue has 5,966 cells and the same macros, and the select has 8,651 cells. The other parts have no size parameter. The four parts alone add up to 57,611 cells, more than abt_egate flat, because a flat synthesis can merge and remove logic across the submodule boundaries. The gate list is the largest run. About 6,500 of its cells are its own logic, which merges the two lists across a pending switch for selection, and the rest are its four submodules.
+At the layout sizes the queue has 5,966 cells and the same macros, and the select has 8,651 cells. The other parts have no size parameter. The four parts alone add up to 58,956 cells, more than abt_egate flat, because a flat synthesis can merge and remove logic across the submodule boundaries. The gate list is the largest run. About 7,900 of its cells are its own logic, which merges the two lists across a pending switch for selection, and the rest are its four submodules.
 
 No run lays out abt_egate's own logic. That is four AND gates that hold off the seq and hold handshakes until initialization is done, and a hierarchical synthesis of abt_egate (`SYNTH_HIERARCHICAL=1`) leaves exactly these four cells at its top. Nothing checks the wiring between the parts or the timing of paths that cross them, because every part's ports get the SDC's 556 ps budget instead. Some paths cross three parts in one cycle, for example from tx's ready FIFO through `tx_room`, the selection and the queue to `seq_egate_ready`. The worst of them had +463.8 ps of slack in a hierarchical synthesis of the same version, before placement.
 
