@@ -367,14 +367,20 @@ module abt_bufm_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !(queue_next_write && queue_next_read));
 
   //--------------------------------------------------------------------------
-  // Admission. While the reservations leave room for the in-flight reserve,
-  // charged cells stay within the buffer less that reserve and the write
-  // port never runs out of cells.
+  // Admission. While the reservations leave room for the in-flight reserve
+  // and none has changed since the direction was last idle, charged cells
+  // stay within the buffer less that reserve and the write port never runs
+  // out of cells.
   //--------------------------------------------------------------------------
-  int unsigned reserve_sum;
-  int unsigned charged_sum;
-  int unsigned shared_sum;
-  logic        quota_sane_q;
+  int unsigned                        reserve_sum;
+  int unsigned                        charged_sum;
+  int unsigned                        shared_sum;
+  logic                               quota_sane_q;
+  logic        [Classes-1:0][CellW:0] reserve_last_q;
+  logic                               reserve_last_valid_q;
+  logic                               reserve_moved;
+  logic                               holds_cells;
+  logic                               reserve_moved_q;
 
   always_comb begin
     reserve_sum = 0;
@@ -395,15 +401,41 @@ module abt_bufm_checker #(
     end
   end
 
+  // A reservation changed while the direction holds cells keeps the cells
+  // already charged, so the charged total can pass the buffer less the
+  // reserve, as the register map allows. A change under a frame that holds
+  // cells but is not charged yet counts as well, because its decision can see
+  // the new reservations before the pool size that follows them. The flag
+  // clears once every cell is free again.
+  assign holds_cells   = 32'(bufm_csr_free_cells) != NumCells;
+  assign reserve_moved = reserve_last_valid_q && (quota_cfg.reserve != reserve_last_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_last_q       <= '0;
+      reserve_last_valid_q <= 1'b0;
+      reserve_moved_q      <= 1'b0;
+    end else begin
+      reserve_last_q       <= quota_cfg.reserve;
+      reserve_last_valid_q <= 1'b1;
+      if (reserve_moved && holds_cells) begin
+        reserve_moved_q <= 1'b1;
+      end else if (!holds_cells) begin
+        reserve_moved_q <= 1'b0;
+      end
+    end
+  end
+
   a_pool_is_shared_sum :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(pool_used) == shared_sum);
 
   a_charged_within_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
-    quota_sane_q |-> charged_sum + InFlightReserve <= NumCells);
+    quota_sane_q && !reserve_moved_q |-> charged_sum + InFlightReserve <= NumCells);
 
   a_reserve_keeps_writer_fed :
-  assert property (@(posedge clk) disable iff (!rst_n) quota_sane_q |-> !nobuf_mark);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    quota_sane_q && !reserve_moved_q |-> !nobuf_mark);
 
   // Frames that take the write port's last cells do happen
   c_nobuf :
@@ -412,6 +444,8 @@ module abt_bufm_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) splice_grant && splice_credit);
   c_queue_deep :
   cover property (@(posedge clk) disable iff (!rst_n) queue_count >= (PtrW + 1)'(NumCells / 4));
+  c_reserve_moved_settled :
+  cover property (@(posedge clk) disable iff (!rst_n) reserve_moved_q ##1 !reserve_moved_q);
 
   logic unused_ok;
   assign unused_ok = ^{parse_bufm_beat, bufm_rdesc, reader_req_discard, end_head_kind};
