@@ -227,6 +227,36 @@ Tests
        no refused one at all, E2R_DROP_NO_BUFFER must equal the refusals,
        and the same limits must hold again after a drain.
      - frames admitted and refused
+   * - e2r_reserve_change
+     - With ``m_radio`` stopped, class 0 holds 1,888 shared cells of a
+       1,901-cell pool when class 7's reservation is raised to 100 and
+       later to 400 cells. The test sends one frame at a time, charges it
+       by the quota rules with the cells already charged kept across each
+       quota write, and reads E2R_FREE_CELLS after it. A frame that fits
+       its reservation is admitted even while the pool is over its new
+       size. A frame that needs more than the free cells less one (the free
+       list's last cell) runs out and is dropped as no buffer, so a class 7
+       jumbo within its reservation is dropped with 144 cells free and a
+       143-cell frame fits. The scoreboard takes each frame's fate from
+       this charge instead of its 8-cell bound. After a drain every
+       admitted frame must have left ``m_radio`` once and no dropped one
+       at all, E2R_DROP_NO_BUFFER must have risen by the drops, E2R_SENT by
+       the admitted frames and no other counter at all, and E2R_FREE_CELLS
+       must read 2,048. A round as in e2r_quota_exact then meets a pool of
+       1,501 cells and class 7's 400 exactly and misses each by one cell.
+     - frames admitted, refused and run out in each round, most cells
+       charged, fewest free
+   * - r2e_reserve_change
+     - The same toward Ethernet with ``m_eth`` stopped and a reservation
+       lowered. Class 7 holds 1,488 cells of its 1,500 and class 0 holds
+       400 of the 401-cell pool when class 7's reservation drops to 100.
+       A class 1 jumbo then goes into the larger pool (2,032 cells
+       charged), a class 1 frame of 16 cells runs out with 16 free and one
+       of 15 fits, and frames of classes 0 and 7 run out with one cell
+       free. The drain checks follow, with R2E_DROP_NO_BUFFER and
+       R2E_FREE_CELLS, and a round that meets a pool of 1,801 cells and
+       class 7's 100 exactly.
+     - as e2r_reserve_change
    * - e2r_ready_patterns
      - Frames of 60 to 251, 1,514 to 1,521 and 9,205 to 9,212 bytes
        (every length modulo 8) under ``m_radio_tready`` high on every
@@ -1134,6 +1164,18 @@ tests are hop_constant_delay (264 s) and hop_time_changes (216 s).
        under the ready patterns, 28 of 60 frames oversize only by the
        E2R_MAX_LEN at their first beat, ``m_radio`` at 1.000 beats a
        cycle while a backlog of 65-byte frames drains
+   * - e2r_reserve_change, r2e_reserve_change
+     - pass
+     - run with ``--only``, 8 and 11 s, on plain and coverage builds.
+       After the change 120 frames admitted, 1 refused and 3 run out
+       toward the radio, and 120 admitted and 3 run out toward Ethernet,
+       with up to 2,047 cells charged and 1 free. Every free-cell reading
+       equal to the charge, and 8 and 7 no-buffer drops in all. In the
+       round after the drain 14 frames admitted and 4 refused each way at
+       exactly 1,901 charged cells. The bufm checker's reserve flag is set
+       and cleared once in each, and with the bound of
+       a_charged_within_buffer made one cell stricter both tests fail in
+       that round
    * - hop_constant_delay
      - pass
      - 1,498 held frames, all on an idle port, all within 1 cycle of S,
@@ -1820,6 +1862,9 @@ extra and do not count.
        written while one waits
    * - ``csr_snapshot_in_step_cycle``
      - A time snapshot taken in the cycle in which a step shows
+   * - ``reserve_ran_out``, ``reserve_refused``
+     - In the reserve-change tests, a frame that runs out of cells while
+       it is written, and one refused by its quota
 
 The three gate cover points are printed by every test, and the gate tests
 fail when one they name stays at zero.

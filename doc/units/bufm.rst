@@ -685,13 +685,17 @@ never waits and a row read waits at most two cycles, that the write side
 FIFOs never overflow, that admission takes every frame end within 16 cycles,
 that the outputs hold still while stalled, that a frame has no gap once
 started, that charged cells stay within the buffer less the reserve, and
-that the write port never runs out of cells while the reservations are
-within bounds. For the commit queue it asserts that a frame enters only
-while it owns its chain and is in the queue at most once, that frames
-leave in the order they entered, that the design's count (list, fetch in
-flight and output register) equals the frames inside, that a push and a
-read of a link never use the next-frame RAM in the same cycle, and that
-the output register is empty for at most five cycles while frames wait.
+that the write port never runs out of cells. These last two hold while the
+reservations are within bounds and none has changed since the buffer was
+last idle. A reservation written while any cell is taken suspends them
+until every cell is free again, because the register map allows that write
+and the reserve can then be short. For the commit queue it asserts that a
+frame enters only while it owns its chain and is in the queue at most once,
+that frames leave in the order they entered, that the design's count
+(list, fetch in flight and output register) equals the frames inside, that
+a push and a read of a link never use the next-frame RAM in the same cycle,
+and that the output register is empty for at most five cycles while frames
+wait.
 
 The SymbiYosys proof (``dv/formal/bufm``, run by ``make formal``) checks the
 cell properties at 16 cells (each move takes a cell from where it is, the
