@@ -264,8 +264,11 @@ configuration. A committed frame of ``n`` cells in class ``c`` is charged
    to_reserve = min(n, reserve[c] - reserve_used[c])
    to_shared = n - to_reserve
 
-and admitted if ``shared_used[c] + to_shared <= shared_limit[c]`` and
-``pool_used + to_shared <= pool``. Otherwise it is dropped with one ``bufm_csr_drop_valid`` pulse and its
+and admitted if ``to_shared`` fits both the class's shared room,
+``shared_limit[c] - shared_used[c]``, and the pool's room, ``pool -
+pool_used``, where a room below 0 counts as 0. A frame that takes no shared
+cells is always admitted, even while the pool is over its size after a
+reservation change. Otherwise it is dropped with one ``bufm_csr_drop_valid`` pulse and its
 chain goes to the arbiter. A no-buffer frame that parse committed is
 dropped the same way, and an aborted frame is only freed, without a pulse.
 
