@@ -416,6 +416,7 @@ class abt_tests;
       "egate_sync_classes": test_egate_sync_classes();
       "egate_stall_window_end": test_egate_stall_window_end();
       "held_spaced": test_held_spaced();
+      "gates_moved_random": test_gates_moved_random();
       default: abt_log::error("plusarg +test", "a known test name", name == "" ? "none" : name);
     endcase
     finish();
@@ -562,6 +563,7 @@ class abt_tests;
   extern function longint wire_units(int len);
   extern function longint spaced_gap(int shape, int len);
   extern task test_held_spaced();
+  extern task test_gates_moved_random();
   `include "abt_tb_tests_gates.svh"
   `include "abt_tb_tests_gates2.svh"
 endclass
