@@ -515,6 +515,25 @@ Tests
        Sync correctionField must equal the model, and tshark must decode
        the same values.
      - Syncs checked, closed-gate cover point (must be hit)
+   * - gates_moved_random
+     - Best-effort radio frames of 60 to 9,212 bytes in all eight classes
+       (stream 0xFFF, class from the PCP map) at line rate on the radio
+       port, through random lists of 2 to 8 entries with windows of 200 ns
+       to 30 us. R2E_QUOTA gives every class room to queue behind closed
+       gates. Each round requests a list with a base time from 40 us
+       before to 15 us after local time, and then moves its switch up to
+       three times by a CHANGE write that replaces it or by an entry write
+       to the pending list, three in four of them in the last 5 us before
+       the planned instant W. No write lands less than 20 ns before W or
+       in the 16 ns after it, because the gate model switches in the clock
+       where local time reaches W and egate 5 to 8 ns later (a directed
+       test covers that gap). Every frame must stay inside the windows of
+       the list in force at each instant, and each request must give
+       exactly one switch. The test fails if it checked no frame or moved
+       no switch.
+     - requests, CHANGE and entry writes, switches moved, writes in the
+       last 5 us, frames on the wire at a moved W that started before the
+       write, offered rate, frames checked
    * - hop_reset
      - Two resets of A in mid-traffic, each with a frame open on
        ``m_radio``, both directions running. The cut frame joined to the
@@ -1220,6 +1239,18 @@ tests are hop_constant_delay (264 s) and hop_time_changes (216 s).
        start 69 to 71 ns after it opens, 23 gate-window drops, 183 frames
        checked inside their windows. 200 Syncs through gates equal to the
        model and to tshark, 123 frames held back by a closed gate
+   * - gates_moved_random
+     - pass
+     - run with ``--only``, seed 1: 1,500 frames offered at 9.94 Gb/s,
+       1,405 sent and all checked inside their windows, 75 gate-window and
+       20 no-buffer drops. 46 requests, then 36 CHANGE and 40 entry writes
+       with a change pending, which moved 70 switches. 58 of these writes
+       came in the last 5 us before W, and 16 frames that had started
+       before such a write were still on the wire at the W it moved.
+       74 s of simulation on a plain build, and the same figures in 119 s
+       on a coverage build. Seeds 2, 3 and 4 pass too on plain builds, with
+       1,336, 1,382 and 1,366 frames checked and 63, 72 and 55 switches
+       moved
    * - r2e_cut_sweep, r2e_slot_overflow, r2e_sweep_overflow,
        r2e_slot_turns, r2e_policy_edges, r2e_pool_full, r2e_bad_mix
      - pass
