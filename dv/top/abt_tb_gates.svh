@@ -9,6 +9,9 @@ localparam longint SwitchMarginNs = 8192;
 localparam int ShortEntryNs = 17;
 localparam int RealignClocks = 85;
 localparam longint HoldLeadNs = 128;
+// The block takes a switch in a clock 5 to 8 ns after local time reaches the instant
+localparam longint SwitchLagMinNs = 5;
+localparam longint SwitchLagMaxNs = 8;
 
 
 localparam string GateCoverClosed = "gate_held_closed";
@@ -202,6 +205,24 @@ class abt_gate_model;
   bit enable_seen;
   abt_tb_time_t enable_change_at;
   bit enable_changing;
+  bit oper_valid;
+
+  // The last switch, until no strobe can land ahead of the block's own switch clock
+  bit switch_open;
+  abt_tb_time_t taken_at;
+  abt_gate_list taken_from;
+  bit taken_valid;
+  abt_gate_era taken_era;
+  abt_gate_segment taken_segment;
+
+  // A strobe in the clocks where the block may or may not have switched waits for a
+  // QBV_STATUS read. Frame checks wait while a switch can still be taken back.
+  bit undecided;
+  bit held_change;
+  int held_index;
+  abt_tb_time_t held_at;
+  abt_tb_time_t strobe_at;
+  bit status_checks;
 
   // time
   bit running;
@@ -213,6 +234,7 @@ class abt_gate_model;
   abt_gate_check checks[$];
 
   // figures
+  longint unsigned judged;
   longint unsigned checked;
   longint unsigned exempt_step;
   longint unsigned exempt_unknown;
@@ -220,6 +242,9 @@ class abt_gate_model;
   longint unsigned end_unchecked;
   longint unsigned switches;
   longint unsigned steps_seen;
+  longint unsigned strobes_moved_late;
+  longint unsigned strobes_after_switch;
+  longint unsigned status_reads_checked;
   bit stalled;
   longint unsigned stall_cycle;
 
@@ -260,6 +285,9 @@ class abt_gate_model;
     switch_started = 0;
     enable_seen = 0;
     enable_changing = 0;
+    oper_valid = 0;
+    switch_open = 0;
+    undecided = 0;
     running = 0;
     eras = {};
     checks = {};
@@ -311,16 +339,49 @@ class abt_gate_model;
     eras[$].segments.push_back(s);
   endfunction
 
+  // Local time from the switch instant to the end of the clocks that may hold the switch
+  function abt_tb_time_t switch_window();
+    return abt_ns(SwitchLagMaxNs) + clocks(1);
+  endfunction
+
+  function bit in_switch_window();
+    return switch_open && abt_time_diff(now, taken_at + switch_window()) < 0;
+  endfunction
+
   // APB write that completes at the coming edge
   function void apb_write(bit [11:0] addr, bit [31:0] data);
+    bit strobe;
+    if (undecided && addr >= RegQbvCtrl && addr <= RegQbvEntryInterval) begin
+      abt_log::error($sformatf("%s Qbv write 0x%03x at %s", name, addr, abt_time_str(now)),
+                     $sformatf("a QBV_STATUS read first, to place the strobe at %s", abt_time_str(held_at)),
+                     "the write");
+      return;
+    end
+    strobe = (addr == RegQbvCtrl && data[1]) || (addr == RegQbvEntryCtrl && data[31]);
+    if (strobe) strobe_at = now;
+
+    // Before the switch clock the strobe replaces the pending change, after it the
+    // change is over. Between the two only the block's status tells.
+    if (strobe && in_switch_window()) begin
+      if (abt_time_diff(now, taken_at + abt_ns(SwitchLagMinNs)) < 0) begin
+        reopen_switch();
+        strobes_moved_late++;
+      end else begin
+        if (addr == RegQbvCtrl) enable_write(data[0], now);
+        undecided = 1;
+        held_change = addr == RegQbvCtrl;
+        held_index = data[5:0];
+        held_at = now;
+        abt_log::note($sformatf("%s strobe at %s, %0d ns after the switch instant: before or after the switch",
+                                name, abt_time_str(now), abt_time_diff_ns(now, taken_at)));
+        return;
+      end
+    end
+
     case (addr)
       RegQbvCtrl: begin
-        if (data[0] != enable) begin
-          enable = data[0];
-          enable_changing = 1;
-          enable_change_at = now;
-        end
-        if (data[1]) change_request();
+        enable_write(data[0], now);
+        if (data[1]) change_request(now);
       end
       RegQbvListLength: list_length = data[6:0];
       RegQbvCycleTime: cycle_time = data;
@@ -328,25 +389,33 @@ class abt_gate_model;
       RegQbvBaseHi: base = {data, base_staged};
       RegQbvEntryGates: entry_gates = data[7:0];
       RegQbvEntryInterval: entry_interval = data;
-      RegQbvEntryCtrl: if (data[31]) entry_write(data[5:0]);
+      RegQbvEntryCtrl: if (data[31]) entry_write(data[5:0], now);
       default: ;
     endcase
   endfunction
 
-  function void entry_write(int index);
+  function void enable_write(bit value, abt_tb_time_t at);
+    if (value != enable) begin
+      enable = value;
+      enable_changing = 1;
+      enable_change_at = at;
+    end
+  endfunction
+
+  function void entry_write(int index, abt_tb_time_t at);
     bank_gates[!oper_bank][index] = entry_gates;
     bank_intervals[!oper_bank][index] = entry_interval;
     // An entry write to the pending list counts as a new request with the same values, so
     // the switch moves and the run table is built again well before it
     if (pending) begin
-      plan_switch(now + clocks(1), now + clocks(1));
-      switch_planned_at = now;
+      plan_switch(at + clocks(1), at + clocks(1));
+      switch_planned_at = at;
       tmon.qbv_requests++;
     end
     if (pending && board != null && enable) board.gate_list_changed(pending_list());
   endfunction
 
-  function void change_request();
+  function void change_request(abt_tb_time_t at);
     // egate ignores a request it cannot run and keeps any switch already pending
     tmon.qbv_requests++;
     if (cycle_time == 0 || cycle_time >= 64'd1 << 30 || list_length == 0 || list_length > 64) return;
@@ -355,9 +424,48 @@ class abt_gate_model;
     pending_cycle = cycle_time;
     pending_base = base;
     // the strobe is in the cycle pready is high, and egate takes T in the clock after it
-    plan_switch(now + clocks(1), now + clocks(1));
-    switch_planned_at = now;
+    plan_switch(at + clocks(1), at + clocks(1));
+    switch_planned_at = at;
     if (board != null && enable) board.gate_list_changed(pending_list());
+  endfunction
+
+  // The block had not switched when the strobe came, so the running list stays in force
+  function void reopen_switch();
+    if (taken_segment != null) begin
+      if (taken_era != eras[$] || eras[$].segments[$] != taken_segment)
+        abt_log::error($sformatf("%s switch at %s taken back", name, abt_time_str(taken_at)),
+                       "no later change of the list in force", "a later segment");
+      else void'(eras[$].segments.pop_back());
+    end
+    oper = taken_from;
+    oper_valid = taken_valid;
+    oper_bank = !oper_bank;
+    pending = 1;
+    switches--;
+    switch_open = 0;
+    abt_log::note($sformatf("%s switch at %s not taken, the strobe came first", name, abt_time_str(taken_at)));
+  endfunction
+
+  // QBV_STATUS as read in the cycle of the read
+  function void status_read(bit [31:0] data);
+    if (undecided && abt_time_diff(now, taken_at + switch_window()) >= 0) begin
+      undecided = 0;
+      if (data[0] == oper_bank) begin
+        strobes_after_switch++;
+        switch_open = 0;
+      end else begin
+        strobes_moved_late++;
+        reopen_switch();
+      end
+      if (held_change) change_request(held_at);
+      else entry_write(held_index, held_at);
+    end
+    if (status_checks && !undecided && !in_switch_window() && !(pending && switch_started)) begin
+      status_reads_checked++;
+      abt_log::check(data[2:0] == {oper_valid, pending, oper_bank}, $sformatf("%s QBV_STATUS at %s", name, abt_time_str(now)),
+                     $sformatf("OPER_VALID %0d CHANGE_PENDING %0d OPER_BANK %0d", oper_valid, pending, oper_bank),
+                     $sformatf("OPER_VALID %0d CHANGE_PENDING %0d OPER_BANK %0d", data[2], data[1], data[0]));
+    end
   endfunction
 
   // A step: new era, realignment of the running list, and a new instant for a pending switch
@@ -417,21 +525,35 @@ class abt_gate_model;
       switch_started = 1;
       if (switch_lo != switch_hi) add_segment(switch_lo, null, 1);
     end
+    if (switch_open && !undecided && abt_time_diff(now, taken_at + switch_window()) >= 0) switch_open = 0;
+    if (undecided && abt_time_diff(now, held_at + abt_ns(SwitchMarginNs)) >= 0) begin
+      abt_log::error($sformatf("%s strobe at %s", name, abt_time_str(held_at)),
+                     "placed before or after the switch by a QBV_STATUS read", "no read");
+      undecided = 0;
+    end
     if (pending && abt_time_diff(now, switch_hi) >= 0) begin
+      taken_at = switch_hi;
+      taken_from = oper;
+      taken_valid = oper_valid;
+      taken_era = eras[$];
+      taken_segment = null;
+      switch_open = 1;
       list = pending_list();
       oper = list;
       oper_bank = !oper_bank;
+      oper_valid = 1;
       pending = 0;
       switches++;
       if (!enable_changing) begin
         add_segment(switch_hi, in_force());
         eras[$].segments[$].is_switch = 1;
         eras[$].segments[$].requested_at = switch_planned_at;
+        taken_segment = eras[$].segments[$];
       end
       abt_log::note($sformatf("%s switch at %s to %s", name, abt_time_str(switch_hi), list.describe()));
     end
 
-    while (checks.size() > 0 && checks[0].due_cycle <= cycle) begin
+    while (!switch_open && checks.size() > 0 && checks[0].due_cycle <= cycle) begin
       abt_gate_check c;
       c = checks.pop_front();
       check_now(c.e, c.f);
@@ -449,6 +571,9 @@ class abt_gate_model;
       now = ctl.time_o;
       if (apb.psel === 1'b1 && apb.penable === 1'b1 && apb.pready === 1'b1 && apb.pwrite === 1'b1 && apb.pslverr !== 1'b1)
         apb_write(apb.paddr, apb.pwdata);
+      if (apb.psel === 1'b1 && apb.penable === 1'b1 && apb.pready === 1'b1 && apb.pwrite === 1'b0 &&
+          apb.paddr == RegQbvStatus)
+        status_read(apb.prdata);
       tick();
       if (!sink.enabled || sink.stall_left > 0) begin
         stalled = 1;
@@ -565,6 +690,7 @@ class abt_gate_model;
                        $sformatf("no start before %s", abt_time_str(era.realigned_at)), abt_time_str(t0));
     end
 
+    judged++;
     closed = closed_in(era, c, t0, t1, unknown);
     if (closed != t1) begin
       if (closed == t0)
@@ -653,6 +779,13 @@ class abt_gate_model;
       abt_log::figure($sformatf("%s.frames_chosen_before_a_request", name), $sformatf("%0d", chosen_before_request));
     abt_log::figure($sformatf("%s.frame_ends_after_mac_stalls", name), $sformatf("%0d", end_unchecked));
     abt_log::figure($sformatf("%s.switches", name), $sformatf("%0d", switches));
+    if (strobes_moved_late + strobes_after_switch > 0)
+      abt_log::figure($sformatf("%s.strobes_after_the_switch_instant", name),
+                      $sformatf("%0d moved the switch, %0d came after it", strobes_moved_late, strobes_after_switch));
+    if (status_checks) abt_log::figure($sformatf("%s.qbv_status_reads_checked", name), $sformatf("%0d", status_reads_checked));
+    if (undecided)
+      abt_log::error($sformatf("%s strobe at %s", name, abt_time_str(held_at)),
+                     "placed before or after the switch by a QBV_STATUS read", "no read by the end");
     abt_log::figure($sformatf("%s.steps", name), $sformatf("%0d", steps_seen));
   endfunction
 endclass

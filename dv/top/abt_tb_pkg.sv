@@ -16,4 +16,5 @@ package abt_tb_pkg;
   `include "abt_tb_tests_audit.svh"
   `include "abt_tb_tests_steps.svh"
   `include "abt_tb_tests_seq.svh"
+  `include "abt_tb_tests_moved.svh"
 endpackage

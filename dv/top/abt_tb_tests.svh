@@ -416,6 +416,7 @@ class abt_tests;
       "egate_sync_classes": test_egate_sync_classes();
       "egate_stall_window_end": test_egate_stall_window_end();
       "held_spaced": test_held_spaced();
+      "gates_moved_rewrite", "gates_moved_change", "gates_moved_late": abt_moved_run(this);
       default: abt_log::error("plusarg +test", "a known test name", name == "" ? "none" : name);
     endcase
     finish();
