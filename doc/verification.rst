@@ -515,6 +515,42 @@ Tests
        Sync correctionField must equal the model, and tshark must decode
        the same values.
      - Syncs checked, closed-gate cover point (must be hit)
+   * - gates_moved_rewrite
+     - The running list closes class 0 or 7 for the first half of each
+       8 us cycle (20 us for frames over 4,776 bytes), and a list
+       requested about 20 us ahead opens it for the first half from its
+       switch instant W, which lies 100 ns before the running list
+       closes it. A best-effort frame of that class arrives shortly
+       before W, and an entry write rewrites the pending list with the
+       same values 39 ns before W, so the switch moves by at least
+       8,192 ns. A 400-byte class 0 frame at its queue head about 140 ns
+       before W is swept over 24 clocks of arrival against three write
+       instants 4 clocks apart, so that it is chosen on either side of
+       the write. Frames of 60 to 9,212 bytes of both classes follow,
+       the long ones arriving about 2 us before W. Every frame must leave
+       the wire before its gate closes under the list in force, and
+       OPER_BANK and CHANGE_PENDING must show the outcome the model
+       gives.
+     - one MOVED line per point (write and frame from W, switch moved or
+       taken), frames held for the running list, frames checked (must be
+       every point's)
+   * - gates_moved_change
+     - gates_moved_rewrite with a CHANGE write of the same length, cycle
+       time and base instead of the entry write. Its ``pready`` is swept
+       clock by clock from 12 clocks before to 12 clocks after the
+       instant 6 ns before W, and the frame's arrival over 24 clocks with
+       the write fixed there. A write in the first two clocks at or past
+       W still moves the switch, and a later one requests a new change.
+     - as gates_moved_rewrite
+   * - gates_moved_late
+     - Both kinds of write in every clock from 2 before to 5 after W,
+       with a 400-byte class 0 frame and a 7,955-byte class 7 frame about
+       2 us ahead, and W at three places between two clocks. Then 20
+       points with W on a multiple of 2^32 ns, where the switch comes a
+       clock later, and the write 0 to 9 ns after W. A write before W
+       must move the switch and one 3 clocks after W must not.
+     - as gates_moved_rewrite, switches taken back by a write in each
+       clock after the first at W
    * - hop_reset
      - Two resets of A in mid-traffic, each with a frame open on
        ``m_radio``, both directions running. The cut frame joined to the
@@ -1220,6 +1256,17 @@ tests are hop_constant_delay (264 s) and hop_time_changes (216 s).
        start 69 to 71 ns after it opens, 23 gate-window drops, 183 frames
        checked inside their windows. 200 Syncs through gates equal to the
        model and to tshark, 123 frames held back by a closed gate
+   * - gates_moved_rewrite, gates_moved_change, gates_moved_late
+     - pass
+     - run with ``--only``, 34, 36 and 52 points, 51 to 85 s each on a
+       plain build. Every frame was checked inside its windows and none
+       was on the wire across W. With the switch moved, frames start
+       when the running list opens their class again (W + 4,100 ns in
+       the 8 us cycle, W + 10,100 ns in the 20 us cycle), 58 to 61 ns
+       later. With the switch taken at W they start 52 to 77 ns after W.
+       A write in the clock after the first at W took the switch back 9
+       times, and one in the clock after that 6 times, all with W on a
+       multiple of 2^32 ns
    * - r2e_cut_sweep, r2e_slot_overflow, r2e_sweep_overflow,
        r2e_slot_turns, r2e_policy_edges, r2e_pool_full, r2e_bad_mix
      - pass

@@ -9,9 +9,6 @@ localparam longint SwitchMarginNs = 8192;
 localparam int ShortEntryNs = 17;
 localparam int RealignClocks = 85;
 localparam longint HoldLeadNs = 128;
-// The block takes a switch in a clock 5 to 8 ns after local time reaches the instant
-localparam longint SwitchLagMinNs = 5;
-localparam longint SwitchLagMaxNs = 8;
 
 
 localparam string GateCoverClosed = "gate_held_closed";
@@ -207,20 +204,16 @@ class abt_gate_model;
   bit enable_changing;
   bit oper_valid;
 
-  // The last switch, until no strobe can land ahead of the block's own switch clock
+  // The switch last taken, from the first clock at or past its instant to the block's
+  // own switch clock. Frame checks wait while a strobe can still take it back.
   bit switch_open;
+  longint unsigned first_cycle_at;
+  longint unsigned switch_cycle;
   abt_tb_time_t taken_at;
   abt_gate_list taken_from;
   bit taken_valid;
   abt_gate_era taken_era;
   abt_gate_segment taken_segment;
-
-  // A strobe in the clocks where the block may or may not have switched waits for a
-  // QBV_STATUS read. Frame checks wait while a switch can still be taken back.
-  bit undecided;
-  bit held_change;
-  int held_index;
-  abt_tb_time_t held_at;
   abt_tb_time_t strobe_at;
   bit status_checks;
 
@@ -242,8 +235,7 @@ class abt_gate_model;
   longint unsigned end_unchecked;
   longint unsigned switches;
   longint unsigned steps_seen;
-  longint unsigned strobes_moved_late;
-  longint unsigned strobes_after_switch;
+  longint unsigned taken_back[int];
   longint unsigned status_reads_checked;
   bit stalled;
   longint unsigned stall_cycle;
@@ -287,7 +279,7 @@ class abt_gate_model;
     enable_changing = 0;
     oper_valid = 0;
     switch_open = 0;
-    undecided = 0;
+    switch_cycle = 0;
     running = 0;
     eras = {};
     checks = {};
@@ -339,44 +331,13 @@ class abt_gate_model;
     eras[$].segments.push_back(s);
   endfunction
 
-  // Local time from the switch instant to the end of the clocks that may hold the switch
-  function abt_tb_time_t switch_window();
-    return abt_ns(SwitchLagMaxNs) + clocks(1);
-  endfunction
-
-  function bit in_switch_window();
-    return switch_open && abt_time_diff(now, taken_at + switch_window()) < 0;
-  endfunction
-
   // APB write that completes at the coming edge
   function void apb_write(bit [11:0] addr, bit [31:0] data);
     bit strobe;
-    if (undecided && addr >= RegQbvCtrl && addr <= RegQbvEntryInterval) begin
-      abt_log::error($sformatf("%s Qbv write 0x%03x at %s", name, addr, abt_time_str(now)),
-                     $sformatf("a QBV_STATUS read first, to place the strobe at %s", abt_time_str(held_at)),
-                     "the write");
-      return;
-    end
     strobe = (addr == RegQbvCtrl && data[1]) || (addr == RegQbvEntryCtrl && data[31]);
     if (strobe) strobe_at = now;
-
-    // Before the switch clock the strobe replaces the pending change, after it the
-    // change is over. Between the two only the block's status tells.
-    if (strobe && in_switch_window()) begin
-      if (abt_time_diff(now, taken_at + abt_ns(SwitchLagMinNs)) < 0) begin
-        reopen_switch();
-        strobes_moved_late++;
-      end else begin
-        if (addr == RegQbvCtrl) enable_write(data[0], now);
-        undecided = 1;
-        held_change = addr == RegQbvCtrl;
-        held_index = data[5:0];
-        held_at = now;
-        abt_log::note($sformatf("%s strobe at %s, %0d ns after the switch instant: before or after the switch",
-                                name, abt_time_str(now), abt_time_diff_ns(now, taken_at)));
-        return;
-      end
-    end
+    // up to the switch clock a strobe still replaces the pending change
+    if (strobe && switch_open && cycle <= switch_cycle) reopen_switch();
 
     case (addr)
       RegQbvCtrl: begin
@@ -443,29 +404,19 @@ class abt_gate_model;
     pending = 1;
     switches--;
     switch_open = 0;
+    taken_back[cycle - first_cycle_at]++;
     abt_log::note($sformatf("%s switch at %s not taken, the strobe came first", name, abt_time_str(taken_at)));
   endfunction
 
-  // QBV_STATUS as read in the cycle of the read
+  // QBV_STATUS as read in the cycle of the read. Reads up to two clocks after the switch
+  // clock are left out, because the status may show the swap a clock late.
   function void status_read(bit [31:0] data);
-    if (undecided && abt_time_diff(now, taken_at + switch_window()) >= 0) begin
-      undecided = 0;
-      if (data[0] == oper_bank) begin
-        strobes_after_switch++;
-        switch_open = 0;
-      end else begin
-        strobes_moved_late++;
-        reopen_switch();
-      end
-      if (held_change) change_request(held_at);
-      else entry_write(held_index, held_at);
-    end
-    if (status_checks && !undecided && !in_switch_window() && !(pending && switch_started)) begin
-      status_reads_checked++;
-      abt_log::check(data[2:0] == {oper_valid, pending, oper_bank}, $sformatf("%s QBV_STATUS at %s", name, abt_time_str(now)),
-                     $sformatf("OPER_VALID %0d CHANGE_PENDING %0d OPER_BANK %0d", oper_valid, pending, oper_bank),
-                     $sformatf("OPER_VALID %0d CHANGE_PENDING %0d OPER_BANK %0d", data[2], data[1], data[0]));
-    end
+    if (!status_checks || switch_open || (switch_cycle != 0 && cycle <= switch_cycle + 2) || (pending && switch_started))
+      return;
+    status_reads_checked++;
+    abt_log::check(data[2:0] == {oper_valid, pending, oper_bank}, $sformatf("%s QBV_STATUS at %s", name, abt_time_str(now)),
+                   $sformatf("OPER_VALID %0d CHANGE_PENDING %0d OPER_BANK %0d", oper_valid, pending, oper_bank),
+                   $sformatf("OPER_VALID %0d CHANGE_PENDING %0d OPER_BANK %0d", data[2], data[1], data[0]));
   endfunction
 
   // A step: new era, realignment of the running list, and a new instant for a pending switch
@@ -497,6 +448,8 @@ class abt_gate_model;
   // Per-cycle update, with values as the clocking blocks see them at the coming edge
   function void tick();
     abt_gate_list list;
+    bit [31:0] high_before;
+    high_before = previous[79:48];
     if (!running) begin
       running = 1;
       previous = now;
@@ -525,13 +478,12 @@ class abt_gate_model;
       switch_started = 1;
       if (switch_lo != switch_hi) add_segment(switch_lo, null, 1);
     end
-    if (switch_open && !undecided && abt_time_diff(now, taken_at + switch_window()) >= 0) switch_open = 0;
-    if (undecided && abt_time_diff(now, held_at + abt_ns(SwitchMarginNs)) >= 0) begin
-      abt_log::error($sformatf("%s strobe at %s", name, abt_time_str(held_at)),
-                     "placed before or after the switch by a QBV_STATUS read", "no read");
-      undecided = 0;
-    end
+    if (switch_open && cycle >= switch_cycle) switch_open = 0;
     if (pending && abt_time_diff(now, switch_hi) >= 0) begin
+      // The block switches in the next clock, or a clock later when the high word of the
+      // nanoseconds changed into this one, because it compares the high words a clock late
+      first_cycle_at = cycle;
+      switch_cycle = cycle + 1 + (high_before != now[79:48]);
       taken_at = switch_hi;
       taken_from = oper;
       taken_valid = oper_valid;
@@ -779,13 +731,14 @@ class abt_gate_model;
       abt_log::figure($sformatf("%s.frames_chosen_before_a_request", name), $sformatf("%0d", chosen_before_request));
     abt_log::figure($sformatf("%s.frame_ends_after_mac_stalls", name), $sformatf("%0d", end_unchecked));
     abt_log::figure($sformatf("%s.switches", name), $sformatf("%0d", switches));
-    if (strobes_moved_late + strobes_after_switch > 0)
-      abt_log::figure($sformatf("%s.strobes_after_the_switch_instant", name),
-                      $sformatf("%0d moved the switch, %0d came after it", strobes_moved_late, strobes_after_switch));
+    if (taken_back.size() > 0) begin
+      string s;
+      s = "";
+      foreach (taken_back[k]) s = {s, $sformatf(" %0d in clock %0d,", taken_back[k], k)};
+      abt_log::figure($sformatf("%s.switches_taken_back_by_a_strobe", name),
+                      {s.substr(1, s.len() - 2), " after the first clock at the instant"});
+    end
     if (status_checks) abt_log::figure($sformatf("%s.qbv_status_reads_checked", name), $sformatf("%0d", status_reads_checked));
-    if (undecided)
-      abt_log::error($sformatf("%s strobe at %s", name, abt_time_str(held_at)),
-                     "placed before or after the switch by a QBV_STATUS read", "no read by the end");
     abt_log::figure($sformatf("%s.steps", name), $sformatf("%0d", steps_seen));
   endfunction
 endclass

@@ -1,7 +1,8 @@
 // Gate list switches moved by a strobe after a frame was chosen against the pending list
 
 // A frame of one class whose last beat reaches s_radio lead_ns before the switch instant W,
-// and a CHANGE write or an entry rewrite of the pending list whose pready is offset_ns from W
+// and a CHANGE write or an entry rewrite of the pending list whose pready is offset_ns from W.
+// With boundary set, W is a multiple of 2^32 ns.
 typedef struct {
   bit change;
   int tclass;
@@ -9,6 +10,7 @@ typedef struct {
   longint lead_ns;
   longint offset_ns;
   int phase_ns;
+  bit boundary;
 } abt_moved_point_t;
 
 class abt_moved_tests;
@@ -34,7 +36,8 @@ class abt_moved_tests;
     return 8'hFF & ~(8'(1) << c);
   endfunction
 
-  function void add(bit change, int tclass, int len, longint lead_ns, longint offset_ns, int phase_ns = 0);
+  function void add(bit change, int tclass, int len, longint lead_ns, longint offset_ns, int phase_ns = 0,
+                   bit boundary = 0);
     abt_moved_point_t p;
     p.change = change;
     p.tclass = tclass;
@@ -42,6 +45,7 @@ class abt_moved_tests;
     p.lead_ns = lead_ns;
     p.offset_ns = offset_ns;
     p.phase_ns = phase_ns;
+    p.boundary = boundary;
     plan.push_back(p);
   endfunction
 
@@ -79,6 +83,7 @@ class abt_moved_tests;
     longint unsigned switches_before;
     bit bank_before;
     bit switch_moved;
+    bit model_moved;
     longint strobe_ns;
     longint start_ns;
     longint end_ns;
@@ -91,15 +96,24 @@ class abt_moved_tests;
     kind = p.change ? "CHANGE" : "rewrite";
     what = $sformatf("%s, class %0d, %0d bytes, lead %0d ns, strobe W%0d ns", kind, p.tclass, p.len, p.lead_ns,
                      p.offset_ns);
+    if (p.boundary) what = {what, ", W at 2^32 ns"};
+
+    // Local time is loaded 70 us short of the next multiple of 2^32 ns, and hold's sweep after
+    // the load is let run before any frame arrives
+    if (p.boundary) begin
+      w_ns = ((t.local_ns() >> 32) + 1) << 32;
+      t.align_time(t.at_ns(w_ns - 70_000));
+      t.wait_ns(25_000);
+      base_ns = w_ns + 100 - ((w_ns + 100 - t.local_ns()) / cycle_ns + 1) * cycle_ns;
+    end else base_ns = t.local_ns() + 64'(p.phase_ns);
 
     // running list
-    base_ns = t.local_ns() + 64'(p.phase_ns);
     t.qbv_stage('{all_but(p.tclass), 8'hFF}, '{32'(half), 32'(half)}, 32'(cycle_ns), base_ns);
     t.qbv_change();
     t.wait_gate_switch();
 
     // pending list, requested about 20 us before W
-    w_ns = base_ns + ((t.local_ns() + 20_000 - base_ns) / cycle_ns + 1) * cycle_ns - 100;
+    if (!p.boundary) w_ns = base_ns + ((t.local_ns() + 20_000 - base_ns) / cycle_ns + 1) * cycle_ns - 100;
     w = t.at_ns(w_ns);
     t.qbv_stage('{8'hFF, all_but(p.tclass)}, '{32'(half), 32'(half)}, 32'(cycle_ns), w_ns);
     t.qbv_change();
@@ -127,20 +141,20 @@ class abt_moved_tests;
     abt_log::check(abt_time_diff(strobe_local, target) >= 0 && abt_time_diff(strobe_local, target) < longint'(env.gates.increment),
                    {what, ", strobe"}, $sformatf("within a clock of %s", abt_time_str(target)), abt_time_str(strobe_local));
 
-    // the read places a strobe that came while the block may have been switching
-    wait_local(w + env.gates.switch_window());
-    t.cycles(2);
+    // OPER_BANK after every clock that may hold the switch, against the model's outcome
+    wait_local(w + env.gates.clocks(3));
+    t.cycles(3);
     env.apb.read(RegQbvStatus, status);
     switch_moved = status[0] == bank_before;
-    abt_log::check(switch_moved == (env.gates.switches == switches_before), {what, ", switch at W"},
-                   env.gates.switches == switches_before ? "moved, as the model placed the strobe" : "taken",
-                   $sformatf("QBV_STATUS 0x%0x", status));
+    model_moved = env.gates.switches == switches_before;
+    outcome = model_moved ? "moved" : "taken at W";
+    abt_log::check(switch_moved == model_moved && status[1] == env.gates.pending, {what, ", switch at W"},
+                   $sformatf("%s, CHANGE_PENDING %0d", outcome, env.gates.pending), $sformatf("QBV_STATUS 0x%0x", status));
     strobe_ns = abt_time_diff_ns(strobe_local, w);
-    if (abt_time_diff(strobe_local, w + abt_ns(SwitchLagMinNs)) < 0)
-      abt_log::check(switch_moved && status[1], {what, ", switch at W"}, "moved, the strobe came before the switch clock",
-                     $sformatf("QBV_STATUS 0x%0x", status));
-    else if (abt_time_diff(strobe_local, w + env.gates.switch_window()) >= 0)
-      abt_log::check(!switch_moved, {what, ", switch at W"}, "taken before the strobe", $sformatf("QBV_STATUS 0x%0x", status));
+    if (abt_time_diff(strobe_local, w) < 0)
+      abt_log::check(model_moved, {what, ", model"}, "switch moved by a strobe before W", "taken");
+    if (abt_time_diff(strobe_local, w + env.gates.clocks(3)) >= 0)
+      abt_log::check(!model_moved, {what, ", model"}, "switch taken before a strobe 3 clocks after W", "moved");
     if (switch_moved) moved++;
     else taken++;
 
@@ -154,7 +168,6 @@ class abt_moved_tests;
     if (switch_moved && start_ns >= 100) held_for_running++;
     if (start_ns < earliest_start_ns) earliest_start_ns = start_ns;
     if (start_ns > latest_start_ns) latest_start_ns = start_ns;
-    outcome = switch_moved ? "moved" : "taken at W";
     $display("MOVED %s: strobe at W%0d ns, switch %s, frame on m_eth W%0d to W%0d ns", what, strobe_ns, outcome, start_ns,
              end_ns);
   endtask
@@ -209,7 +222,8 @@ task automatic abt_moved_run(abt_tests t);
       m.add(1, 7, 7_955, 2_200, -6);
       m.add(1, 7, 1_514, 97, -6);
     end
-    // Strobes in the clocks around W, both kinds, with W at three places between two clocks
+    // Strobes in the clocks around W, both kinds, with W at three places between two clocks.
+    // Then W on a multiple of 2^32 ns, where the block switches a clock later.
     "gates_moved_late": begin
       for (int write = -2; write <= 5; write++) begin
         for (int change = 0; change < 2; change++) begin
@@ -217,6 +231,8 @@ task automatic abt_moved_run(abt_tests t);
           m.add(1'(change), 7, 7_955, 2_200, m.clock_ns(write), (write + 3) % 3);
         end
       end
+      for (int write = 0; write <= 9; write++)
+        for (int change = 0; change < 2; change++) m.add(1'(change), 0, 400, 117, write, 0, 1);
     end
     default: abt_log::error("plusarg +test", "a gates_moved test", t.name);
   endcase
