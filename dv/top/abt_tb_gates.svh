@@ -202,6 +202,20 @@ class abt_gate_model;
   bit enable_seen;
   abt_tb_time_t enable_change_at;
   bit enable_changing;
+  bit oper_valid;
+
+  // The switch last taken, from the first clock at or past its instant to the block's
+  // own switch clock. Frame checks wait while a strobe can still take it back.
+  bit switch_open;
+  longint unsigned first_cycle_at;
+  longint unsigned switch_cycle;
+  abt_tb_time_t taken_at;
+  abt_gate_list taken_from;
+  bit taken_valid;
+  abt_gate_era taken_era;
+  abt_gate_segment taken_segment;
+  abt_tb_time_t strobe_at;
+  bit status_checks;
 
   // time
   bit running;
@@ -213,6 +227,7 @@ class abt_gate_model;
   abt_gate_check checks[$];
 
   // figures
+  longint unsigned judged;
   longint unsigned checked;
   longint unsigned exempt_step;
   longint unsigned exempt_unknown;
@@ -220,6 +235,8 @@ class abt_gate_model;
   longint unsigned end_unchecked;
   longint unsigned switches;
   longint unsigned steps_seen;
+  longint unsigned taken_back[int];
+  longint unsigned status_reads_checked;
   bit stalled;
   longint unsigned stall_cycle;
 
@@ -260,6 +277,9 @@ class abt_gate_model;
     switch_started = 0;
     enable_seen = 0;
     enable_changing = 0;
+    oper_valid = 0;
+    switch_open = 0;
+    switch_cycle = 0;
     running = 0;
     eras = {};
     checks = {};
@@ -313,14 +333,16 @@ class abt_gate_model;
 
   // APB write that completes at the coming edge
   function void apb_write(bit [11:0] addr, bit [31:0] data);
+    bit strobe;
+    strobe = (addr == RegQbvCtrl && data[1]) || (addr == RegQbvEntryCtrl && data[31]);
+    if (strobe) strobe_at = now;
+    // up to the switch clock a strobe still replaces the pending change
+    if (strobe && switch_open && cycle <= switch_cycle) reopen_switch();
+
     case (addr)
       RegQbvCtrl: begin
-        if (data[0] != enable) begin
-          enable = data[0];
-          enable_changing = 1;
-          enable_change_at = now;
-        end
-        if (data[1]) change_request();
+        enable_write(data[0], now);
+        if (data[1]) change_request(now);
       end
       RegQbvListLength: list_length = data[6:0];
       RegQbvCycleTime: cycle_time = data;
@@ -328,25 +350,33 @@ class abt_gate_model;
       RegQbvBaseHi: base = {data, base_staged};
       RegQbvEntryGates: entry_gates = data[7:0];
       RegQbvEntryInterval: entry_interval = data;
-      RegQbvEntryCtrl: if (data[31]) entry_write(data[5:0]);
+      RegQbvEntryCtrl: if (data[31]) entry_write(data[5:0], now);
       default: ;
     endcase
   endfunction
 
-  function void entry_write(int index);
+  function void enable_write(bit value, abt_tb_time_t at);
+    if (value != enable) begin
+      enable = value;
+      enable_changing = 1;
+      enable_change_at = at;
+    end
+  endfunction
+
+  function void entry_write(int index, abt_tb_time_t at);
     bank_gates[!oper_bank][index] = entry_gates;
     bank_intervals[!oper_bank][index] = entry_interval;
     // An entry write to the pending list counts as a new request with the same values, so
     // the switch moves and the run table is built again well before it
     if (pending) begin
-      plan_switch(now + clocks(1), now + clocks(1));
-      switch_planned_at = now;
+      plan_switch(at + clocks(1), at + clocks(1));
+      switch_planned_at = at;
       tmon.qbv_requests++;
     end
     if (pending && board != null && enable) board.gate_list_changed(pending_list());
   endfunction
 
-  function void change_request();
+  function void change_request(abt_tb_time_t at);
     // egate ignores a request it cannot run and keeps any switch already pending
     tmon.qbv_requests++;
     if (cycle_time == 0 || cycle_time >= 64'd1 << 30 || list_length == 0 || list_length > 64) return;
@@ -355,9 +385,38 @@ class abt_gate_model;
     pending_cycle = cycle_time;
     pending_base = base;
     // the strobe is in the cycle pready is high, and egate takes T in the clock after it
-    plan_switch(now + clocks(1), now + clocks(1));
-    switch_planned_at = now;
+    plan_switch(at + clocks(1), at + clocks(1));
+    switch_planned_at = at;
     if (board != null && enable) board.gate_list_changed(pending_list());
+  endfunction
+
+  // The block had not switched when the strobe came, so the running list stays in force
+  function void reopen_switch();
+    if (taken_segment != null) begin
+      if (taken_era != eras[$] || eras[$].segments[$] != taken_segment)
+        abt_log::error($sformatf("%s switch at %s taken back", name, abt_time_str(taken_at)),
+                       "no later change of the list in force", "a later segment");
+      else void'(eras[$].segments.pop_back());
+    end
+    oper = taken_from;
+    oper_valid = taken_valid;
+    oper_bank = !oper_bank;
+    pending = 1;
+    switches--;
+    switch_open = 0;
+    taken_back[cycle - first_cycle_at]++;
+    abt_log::note($sformatf("%s switch at %s not taken, the strobe came first", name, abt_time_str(taken_at)));
+  endfunction
+
+  // QBV_STATUS as read in the cycle of the read. Reads up to two clocks after the switch
+  // clock are left out, because the status may show the swap a clock late.
+  function void status_read(bit [31:0] data);
+    if (!status_checks || switch_open || (switch_cycle != 0 && cycle <= switch_cycle + 2) || (pending && switch_started))
+      return;
+    status_reads_checked++;
+    abt_log::check(data[2:0] == {oper_valid, pending, oper_bank}, $sformatf("%s QBV_STATUS at %s", name, abt_time_str(now)),
+                   $sformatf("OPER_VALID %0d CHANGE_PENDING %0d OPER_BANK %0d", oper_valid, pending, oper_bank),
+                   $sformatf("OPER_VALID %0d CHANGE_PENDING %0d OPER_BANK %0d", data[2], data[1], data[0]));
   endfunction
 
   // A step: new era, realignment of the running list, and a new instant for a pending switch
@@ -389,6 +448,8 @@ class abt_gate_model;
   // Per-cycle update, with values as the clocking blocks see them at the coming edge
   function void tick();
     abt_gate_list list;
+    bit [31:0] high_before;
+    high_before = previous[79:48];
     if (!running) begin
       running = 1;
       previous = now;
@@ -417,21 +478,34 @@ class abt_gate_model;
       switch_started = 1;
       if (switch_lo != switch_hi) add_segment(switch_lo, null, 1);
     end
+    if (switch_open && cycle >= switch_cycle) switch_open = 0;
     if (pending && abt_time_diff(now, switch_hi) >= 0) begin
+      // The block switches in the next clock, or a clock later when the high word of the
+      // nanoseconds changed into this one, because it compares the high words a clock late
+      first_cycle_at = cycle;
+      switch_cycle = cycle + 1 + (high_before != now[79:48]);
+      taken_at = switch_hi;
+      taken_from = oper;
+      taken_valid = oper_valid;
+      taken_era = eras[$];
+      taken_segment = null;
+      switch_open = 1;
       list = pending_list();
       oper = list;
       oper_bank = !oper_bank;
+      oper_valid = 1;
       pending = 0;
       switches++;
       if (!enable_changing) begin
         add_segment(switch_hi, in_force());
         eras[$].segments[$].is_switch = 1;
         eras[$].segments[$].requested_at = switch_planned_at;
+        taken_segment = eras[$].segments[$];
       end
       abt_log::note($sformatf("%s switch at %s to %s", name, abt_time_str(switch_hi), list.describe()));
     end
 
-    while (checks.size() > 0 && checks[0].due_cycle <= cycle) begin
+    while (!switch_open && checks.size() > 0 && checks[0].due_cycle <= cycle) begin
       abt_gate_check c;
       c = checks.pop_front();
       check_now(c.e, c.f);
@@ -449,6 +523,9 @@ class abt_gate_model;
       now = ctl.time_o;
       if (apb.psel === 1'b1 && apb.penable === 1'b1 && apb.pready === 1'b1 && apb.pwrite === 1'b1 && apb.pslverr !== 1'b1)
         apb_write(apb.paddr, apb.pwdata);
+      if (apb.psel === 1'b1 && apb.penable === 1'b1 && apb.pready === 1'b1 && apb.pwrite === 1'b0 &&
+          apb.paddr == RegQbvStatus)
+        status_read(apb.prdata);
       tick();
       if (!sink.enabled || sink.stall_left > 0) begin
         stalled = 1;
@@ -565,6 +642,7 @@ class abt_gate_model;
                        $sformatf("no start before %s", abt_time_str(era.realigned_at)), abt_time_str(t0));
     end
 
+    judged++;
     closed = closed_in(era, c, t0, t1, unknown);
     if (closed != t1) begin
       if (closed == t0)
@@ -653,6 +731,14 @@ class abt_gate_model;
       abt_log::figure($sformatf("%s.frames_chosen_before_a_request", name), $sformatf("%0d", chosen_before_request));
     abt_log::figure($sformatf("%s.frame_ends_after_mac_stalls", name), $sformatf("%0d", end_unchecked));
     abt_log::figure($sformatf("%s.switches", name), $sformatf("%0d", switches));
+    if (taken_back.size() > 0) begin
+      string s;
+      s = "";
+      foreach (taken_back[k]) s = {s, $sformatf(" %0d in clock %0d,", taken_back[k], k)};
+      abt_log::figure($sformatf("%s.switches_taken_back_by_a_strobe", name),
+                      {s.substr(1, s.len() - 2), " after the first clock at the instant"});
+    end
+    if (status_checks) abt_log::figure($sformatf("%s.qbv_status_reads_checked", name), $sformatf("%0d", status_reads_checked));
     abt_log::figure($sformatf("%s.steps", name), $sformatf("%0d", steps_seen));
   endfunction
 endclass

@@ -18,4 +18,5 @@ package abt_tb_pkg;
   `include "abt_tb_tests_seq.svh"
   `include "abt_tb_tests_reserve.svh"
   `include "abt_tb_tests_moved_random.svh"
+  `include "abt_tb_tests_moved.svh"
 endpackage
