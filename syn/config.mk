@@ -72,6 +72,13 @@ TALL_MACRO_DESIGNS         = abt_top abt_stamp abt_hold abt_bufm abt_egate abt_e
 ifneq ($(filter $(DESIGN_NAME),$(TALL_MACRO_DESIGNS)),)
 export CORE_UTILIZATION    = 12
 endif
+# csr's first layout under the slew check left 14 pins up to 6 ps past the
+# 320 ps slew limit after extraction, so its repair aims 10% inside the
+# slew and load limits.
+ifeq ($(DESIGN_NAME),abt_csr)
+export SLEW_MARGIN         = 10
+export CAP_MARGIN          = 10
+endif
 # With a 2 um halo the macro placer leaves a 1 um channel between bufm's
 # macros that the power grid cannot fill, and the floorplan stops.
 ifeq ($(DESIGN_NAME),abt_bufm)

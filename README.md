@@ -10,13 +10,12 @@ streams until their ingress time plus a bridge delay, then releases them
 through an IEEE 802.1Qbv gated egress with one-step gPTP correction. The
 same block sits at both ends of the hop.
 
-This version is not released as 1.0. Four of the eight units (abt_tbase,
-abt_parse, abt_csr and abt_seq) and one of the four parts of abt_egate
-have passed layout sign-off. abt_stamp misses it on hold, abt_bufm and
-another part of egate stopped before routing, and abt_hold and the other
-two parts have not been laid out. The full-size synthesis figures predate
-the latest changes to bufm, hold, egate and tbase. The known issues below
-list these and the other open points.
+This version is not released as 1.0. @SIGNOFF@ abt_stamp misses sign-off
+on hold, abt_bufm and the part `abt_egate_select` stopped before routing,
+and abt_hold and the parts `abt_egate_gcl` and `abt_egate_queue` have not
+been laid out. The full-size synthesis (`make synth`) was measured on
+`2569fa5` and predates later RTL changes. The known issues below list
+these and the other open points.
 
 ```
              +-------------------- eth-to-radio path ---------------------+
@@ -64,8 +63,11 @@ list these and the other open points.
   running entry is found in three clocks by a two-level lookup (every
   eighth entry end in flops, then one row of eight from a RAM). A list
   change switches at least 8,192 ns after its request, longer than the
-  longest frame on the wire. The length-based
-  guard band looks ahead to a pending list switch, selection pauses for
+  longest frame on the wire. While a change is pending, the length-based
+  guard band takes for each class the earlier of its close under the
+  running list and its close under the new list, so a frame never runs
+  into a closed gate even when a later write moves the switch. Selection
+  pauses for
   five clocks after a list change, a step or the list being enabled, so
   every frame chosen later is judged against the new values, a window that
   opens at a switch can be used at once, frames too long for every window
@@ -135,27 +137,30 @@ they set one.
 
 | Figure | Measured | Target | Make target |
 |---|---|---|---|
-| Use case 1 at full size: scheduled frames starting within 2 cycles of release, idle port, open gate (32 streams, modem delay 20 to 250 us, 8 shards, 112,000 frames of 60 to 512 bytes) | 111,562 held frames released on an idle port, 100% within 2 cycles, largest delay 1 cycle (limit 2,662), no miss, largest hold 279,666 ns. Run before the last change to hold's admission of stale frames, which needs a step this run does not have | 99.9% of 100,000, none later than one maximum frame plus 2 cycles | `make test-long-hop` |
+| Use case 1 at full size: scheduled frames starting within 2 cycles of release, idle port, open gate (32 streams, modem delay 20 to 250 us, 8 shards, 112,000 frames of 60 to 512 bytes) | 111,562 held frames released on an idle port, 100% within 2 cycles, largest delay 1 cycle (limit 2,662), no miss, largest hold 279,666 ns. Run on `81e3f0c`, before the last change to hold's admission of stale frames, which needs a step this run does not have | 99.9% of 100,000, none later than one maximum frame plus 2 cycles | `make test-long-hop` |
 | Same, 1,500 frames | 1,498 of 1,498 released, 100%, worst 1 cycle | | `make test` (hop_constant_delay) |
 | Held frames of 60 to 1,518 bytes due at the wire time of the frame ahead, and 1 ns to three quarters of it closer, 768 frames | 69 on an idle port at S, all within 1 cycle of S; the other 699 at most 1 cycle after the wire was free, and none later than its first ready cycle when the gap was at or under the wire time; at most 2 cycles after S at the pace of a 10 Gb/s MAC | 2 cycles on an idle port | `make test` (held_spaced) |
 | Line rate both ways, 60 to 9,212-byte frames with 2 Gb/s scheduled, 600 frames per end | no scheduled frame lost; drops only in best effort | no scheduled loss | `make test` (hop_line_rate) |
 | 65-byte scheduled frames under best-effort overload, sources at the full 10 Gb/s, MAC sinks paced at exactly 10 Gb/s, 1,500 frames per end | no scheduled frame lost; held frames on an idle port all within 2 cycles, largest release delay 2,035 cycles behind best effort (limit 2,662) | no scheduled loss | `make test` (hop_line_rate_small) |
-| Scheduled reservation at the full 272 us hold range, minimum radio delay, 2 Gb/s of 65-byte frames, shared pool full, best-effort jumbo blocking the port | 2,001 of 2,001 scheduled frames released; class 7 peaks at 1,570 cells by the model (reservation 1,612). The long run, 20,001 of 20,001, was measured with the former 1,570-cell reservation | no scheduled loss | `make test` (hop_sched_reserve), `make test-long` (hop_sched_reserve_long) |
+| Scheduled reservation at the full 272 us hold range, minimum radio delay, 2 Gb/s of 65-byte frames, shared pool full, best-effort jumbo blocking the port | 2,001 of 2,001 scheduled frames released; class 7 peaks at 1,570 cells by the model (reservation 1,612). The long run, 20,001 of 20,001, was measured on `705c4e1` with the former 1,570-cell reservation | no scheduled loss | `make test` (hop_sched_reserve), `make test-long` (hop_sched_reserve_long) |
 | Same, with the scheduled frames due during a best-effort jumbo at the sending end bunched behind it (26 or 27 frames a bunch, every third period), 3,000 frames | 3,001 of 3,001 released; class 7 peaks at 1,610 cells by the model. With the former 1,570-cell reservation 38 were refused | no scheduled loss | `make test` (hop_sched_bunch) |
 | Line rate both ways with scheduled frames of 60 to 9,212 bytes, 600 frames per end | no scheduled frame lost (41 over 1,514 bytes); drops only in best effort | no scheduled loss | `make test` (hop_line_rate_jumbo) |
 | Sequence timeout after silences and time-base loads (SEQ_TIMEOUT 16 slices) | restart after 15 slices dropped as a duplicate, after 16 accepted; restarts after loads that move schedule time by 4,294,967,300 and 21,474,836,484 slices accepted as new bases | timeout for a silence of any length | `make test` (seq_timeout_load) |
 | Forward steps with frames held, each written once STEP_PENDING reads 0: 13 steps of 1 to 1,907 wheel turns, close pairs 1 to 20 us apart, mixed steps with live offset records, steps on a release edge | all four tests pass; every frame passed over by a step released once and in S order, at most 3,386 cycles after the step (limit 12,000); longest step wait 6,560 cycles (bound 13,500) | order kept | `make test` (steps_forward_many, steps_close_pair, steps_mixed, steps_edge) |
 | Gate windows: every `m_eth` frame inside its class's windows with the guard band, across list switches and +100 us and -100 us steps | gates_switch, gates_jumbo_switch, gates_step and hop_gates pass | | `make test` |
+| Pending switch moved after a frame was chosen: a rewrite of the pending list or a CHANGE write swept clock by clock around the selection, writes in every clock from 2 before to 5 after the instant W (also with W on a multiple of 2^32 ns), classes 0 and 7, 60 to 9,212 bytes | every frame off the wire before its gate closes under the list in force, OPER_BANK and CHANGE_PENDING as the model gives; a write up to the switch clock takes the switch back (15 times) | no frame through a closed gate | `make test` (gates_moved_rewrite, gates_moved_change, gates_moved_late, egate_switch_move) |
+| Random list changes under radio traffic at 9.94 Gb/s, 60 to 9,212 bytes in all classes, 46 requests and 76 writes that moved 70 switches | 1,405 frames sent, all inside their windows under the list in force; seeds 2 to 4 also pass | no frame through a closed gate | `make test` (gates_moved_random) |
 | Gate list switch swept around a frame request (change request and pending entry write, -12 to +12 clocks, 50 points each), windows opening at a switch, the exact guard band edge, windows at the drop limit and of 17 ns entries, Syncs through gates | gates_request_sweep, gates_entry_sweep, gates_switch_window, gates_switch_window_edge, gates_guard_edge, gates_min_window and gates_gptp pass (200 Syncs exact) | | `make test` |
 | Gate lists whose cycle time differs from the sum of their intervals, interval-0 entries, six 17 ns entries in a row, all gates closed for 12 us with held frames due, Syncs of every PCP and odd lengths, held Syncs at a window's close, `m_eth` stalls at a window's end | every frame inside its windows by the gate model, no window drop where the run fits the frame, held frames in priority order from at most 160 ns after the opening, 205 Syncs exact by the model and by tshark | | `make test` (egate_cycle_remainder, egate_closed_jumbo, egate_sync_classes, egate_stall_window_end) |
 | Random time changes with frames held: 100 us and 1 to 100 us steps, each written once the one before is applied, backward steps with two records live, trim and slew, one block and hop | every held frame released once and in order, at most 1,002 cycles after the step that passed it (limit 12,000), largest hold 297,401 ns (limit 400,256) | order kept, hold within MAX_HOLD plus one slot | `make test` (steps_random, hop_steps_random) |
-| Same, 100 bursts | not run on this version; 217 forward and 38 backward steps, at most 2,106 cycles after a step, largest hold 317,783 ns before steps waited in tbase | | `make test-long` (steps_random_long) |
+| Same, 100 bursts | not run on this version; on `9fdce46`, before steps waited in tbase: 217 forward and 38 backward steps, at most 2,106 cycles after a step, largest hold 317,783 ns | | `make test-long` (steps_random_long) |
 | Step and load handshake: committing writes in adjacent APB transfers, loads that wait during a sweep, steps written during a Qbv change computation and two -20 us steps 40 cycles apart | every second write refused with `pslverr` and changing nothing (8 of 8), every waiting load shown as its value plus every increment from 7 cycles after its write, longest wait 6,575 cycles (bound 13,500), gate windows kept | | `make test` (steps_refused, steps_load_wait, steps_qbv_busy) |
 | Steps of 0.95, 1.95, 0.95 and 0.95 turns and ten turn steps, each written as soon as STEP_PENDING clears; +400 us steps with frames a turn ahead of the loader; a 2 ms load with 60-byte frames at radio line rate; forward steps of under a turn in sweeps | every held frame released once and in S order, no no-buffer drop, at most 3,649 cycles after a step (limit 12,000) | order kept, no loss within quota | `make test` (steps_hold_ahead, steps_ahead_of_loader, steps_load_sweep, steps_sub_turn, hop_steps_sub_turn) |
-| Sequence number wrap across the hop: 66,000 frames of one held stream back to back at 10 Gb/s, modem faults within 40 numbers of the wrap | A's number wrapped once; B released every frame that arrived whole, in order, at most 2 cycles after S | | `make test-long` (hop_seq_wrap) |
+| Sequence number wrap across the hop: 66,000 frames of one held stream back to back at 10 Gb/s, modem faults within 40 numbers of the wrap | on `3cfc245`: A's number wrapped once; B released every frame that arrived whole, in order, at most 2 cycles after S | | `make test-long` (hop_seq_wrap) |
 | Sequence window across the wrap at the receiving end | 5 duplicates, 10 out of window, 985 gaps, 1 resync, equal to the plan and the model | | `make test` (seq_wrap_window) |
 | Reset with 45 frames held and 727 and 844 cells in use | every register and stream table entry reads as after reset, no frame from before the reset leaves either port | | `make test` (reset_held) |
 | Bad radio input: frames cut at every trailer byte and at the last inner beat, runs of 1- to 34-byte frames, R2E_MAX_LEN rewritten during frames, more frames in one slot than SLOT_LIMIT (0 to 8) also during sweeps and in wheel turns 0 to 9, held frames 500 ns either side of MAX_HOLD and LATE_TOLERANCE, the shared pool full, every bad kind mixed with good frames and Syncs under `m_eth` stalls and closing gates | every bad frame in exactly one drop counter, equal to the model and to each test's own count, good frames unaffected, free cells back to 2,048 after every drain, no hang | every bad frame in exactly one drop counter, good frames unaffected, free list back to 2,048, nothing hangs | `make test` (bad_radio, r2e_cut_sweep, r2e_slot_overflow, r2e_sweep_overflow, r2e_slot_turns, r2e_policy_edges, r2e_pool_full, r2e_bad_mix, r2e_max_len_change) |
+| Reservations changed while cells are charged (class 7 raised with 1,888 shared cells in use toward the radio, lowered from 1,500 with 1,488 in use toward Ethernet), each frame charged by a ledger of the quota rules | 120 frames admitted each way, 3 ran out of cells each way and 1 more was refused by quota toward the radio, all counted as no buffer, no other counter moved, free cells equal to the ledger after every frame and back to 2,048 after the drain, admission exact again afterwards | | `make test` (e2r_reserve_change, r2e_reserve_change) |
 | Ethernet ingress quotas with `m_radio` stopped, each frame charged by the quota rules of the specification | 37 frames admitted and 16 refused as predicted, every E2R_FREE_CELLS reading equal to the charged cells, every credit back after the drain | | `make test` (e2r_quota_exact) |
 | `m_radio` ready patterns (every other cycle, low at first beats, a 20,000-cycle stop, random stalls) with every length modulo 8, drops of every reason at full beat rate, table entries and E2R_MAX_LEN rewritten during traffic, a reset with `m_radio` stalled | every frame and trailer equal to the model (520 frames under the ready patterns), 1.000 beats a cycle while a backlog drains | | `make test` (e2r_ready_patterns, e2r_drop_burst, e2r_table_inflight, e2r_max_len_change, e2r_reset_stalled, e2r_full_rate) |
 | Registers as software sees them: every word offset, clears meeting drops in the same cycle (99 trials), resets around APB transfers, back-to-back transfers from the first cycle after reset, time snapshots across carries and steps, trim and slew against the documented formula, the free-cell interrupt at its threshold, staged words while a load waits, STEP_PENDING | a drop added in a clear's own cycle survives, 15 transfers of exactly 3 cycles from the first cycle after reset, every value equal to the register map | | `make test` (apb_regs, csr_clear_race, csr_map_sweep, csr_reset_access, csr_time_read, csr_tbase_rate, csr_free_level, csr_staging_pending, csr_step_status) |
@@ -164,12 +169,12 @@ they set one.
 | Parse rate, back-to-back minimum frames | one frame every 8.00 cycles (Ethernet), 10.00 (radio) | 8 and 10 | `make test` (parse_eth_rate, parse_radio_rate) |
 | Line and branch coverage of `rtl/` (194 tests, 16 exclusions with reasons) | 99.8% of lines (3,405 of 3,413), 99.1% of branches (1,471 of 1,484); every unit at least 99.3% of lines and 97.5% of branches | 90% each | `make coverage` |
 | Test-plan cover points and checker cover properties (same run) | 74 of 74 and 5 of 5 hit | all | `make coverage` |
-| Full-size synthesis, ASAP7, slow corner, 2.778 ns, before placement | 447,797 cells, 56 macros, worst slack +981.0 ps, TNS 0, measured before bufm and egate were cut down (see the unit rows) and not run since | 360 MHz | `make synth` |
+| Full-size synthesis, ASAP7, slow corner, 2.778 ns, before placement | 447,797 cells, 56 macros, worst slack +981.0 ps, TNS 0, on `2569fa5`, before bufm and egate were cut down (see the unit rows), and not run since | 360 MHz | `make synth` |
 | abt_egate alone, gate list in RAM with the two-level lookup | 55,050 cells, 6 macros, worst slack +780.1 ps, TNS 0, on `319c5bf` | 360 MHz | `bash syn/run_synth.sh abt_egate` |
 | abt_egate's four layout parts alone, full size | `abt_egate_gcl` 30,197 cells, 3 macros, +994.6 ps; `abt_egate_queue` 6,178 cells, 3 macros, +1,022.0 ps; `abt_egate_select` 8,651 cells, +1,112.8 ps; `abt_egate_tx` 13,930 cells, +1,406.9 ps; TNS 0 in each | 360 MHz | `bash syn/run_synth.sh abt_egate_<part>` |
-| abt_bufm alone, full size and layout sizes | 19,495 cells, 19 macros, +1,272.9 ps; 20,188 cells, 9 macros, +1,311.6 ps, TNS 0, measured before the commit queue replaced the commit FIFO (it adds one macro) | 360 MHz | `bash syn/run_synth.sh abt_bufm [LAYOUT_SIZES=1]` |
-| abt_hold alone, full size | 29,187 cells, 5 macros, worst slack +1,414.7 ps, TNS 0, measured before the step handshake | 360 MHz | `bash syn/run_synth.sh abt_hold` |
-| abt_seq alone with the stale bits | 27,221 cells (was 24,003), 4 macros, worst slack +1,461 ps | 360 MHz | `bash syn/run_synth.sh abt_seq` |
+| abt_bufm alone, full size and layout sizes | 19,495 cells, 19 macros, +1,272.9 ps; 20,188 cells, 9 macros, +1,311.6 ps, TNS 0, on `0112e71`, before the commit queue replaced the commit FIFO (it adds one macro) | 360 MHz | `bash syn/run_synth.sh abt_bufm [LAYOUT_SIZES=1]` |
+| abt_hold alone, full size | 29,187 cells, 5 macros, worst slack +1,414.7 ps, TNS 0, on `ee469c0`, before the step handshake | 360 MHz | `bash syn/run_synth.sh abt_hold` |
+| abt_seq alone with the stale bits | 27,221 cells, 4 macros, worst slack +1,461 ps, on `705c4e1` | 360 MHz | `bash syn/run_synth.sh abt_seq` |
 | Cell conservation and no cell owned twice, bufm at 16 cells | proved to depth 24 (bounded); depth 30 in the long task | | `make formal`, `make formal-long` |
 | Hold exactly once, never early, release order, sorter order and room, due head leaves within 12 cycles of due while egate is ready (8 slots, 4-entry sorter, 16 cells, steps committed only while hold is ready, egate's ready free) | proved to depth 33 (bounded), which reaches two releases after a forward step | | `make formal` |
 | Hold reach witnesses | backward step at step 17, giant and lag sweep at 19, first release at 29 (27 in cover), second at 32, queue append at 28; three releases with a forward step (event at 17) and a backward step (event at 33) before the third, at step 36; full turn at 38, end of a sweep at 47, queued frame admitted at 48 | | `make formal`, `make formal-long` |
@@ -180,9 +185,9 @@ they set one.
 | Committed frames behind a stalled next unit, minimum frames at line rate for 8,000 to 10,000 cycles | 1,106 to 1,153 frames queued, none dropped, all committed once and in order; commit port one frame every 3.01 cycles (worst 4) | no no-buffer drop within quota, a frame every 8 cycles | `make test` (bufm_commit_hold, bufm_rate) |
 | Egress with a MAC sink paced at exactly 10 Gb/s, back-to-back 60-byte frames from seq and hold | 24.194 cycles a frame, no idle cycle | line rate | `make test` (egate_line_rate) |
 | Layout, unit by unit at the layout sizes (NumCells 512, NumSlots 2048, NumStreams 16; seq at 256 streams), egate in four parts, WC / BC with extracted parasitics | Signed off, every net routed and no router DRC violation: abt_tbase (18,566 cells) setup +1,334.3 / +1,817.8 ps, hold +41.9 / +14.0 ps; abt_parse (12,303 cells) setup +1,503.9 / +1,890.6 ps, hold +25.7 / +22.8 ps; abt_csr (21,757 cells) setup +1,083.9 / +1,713.6 ps, hold +42.7 / +33.2 ps; abt_seq (29,848 cells, 4 macros) setup +1,029.9 / +1,606.7 ps, hold +72.4 / +8.0 ps; abt_egate_tx (15,555 cells) setup +923.5 / +1,477.8 ps, hold +87.8 / +42.8 ps. abt_stamp (19,510 cells, 1 macro) routed with no DRC violation, setup +1,305.4 / +1,494.1 ps, hold -0.6 / -12.6 ps, its best of two runs (with a 25 ps hold margin in the flow's repair: hold -1.2 / -13.7 ps). abt_bufm stopped in the floorplan, abt_egate_select in CTS (hold repair at its buffer limit, -59.8 ps left). abt_hold, abt_egate_gcl and abt_egate_queue not laid out | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr` (`bash syn/run_pnr.sh <unit>`) |
-| abt_top at the layout sizes, synthesized | 199,359 cells, 30 of them macros | | `make gates` |
-| Gate level, reset from X (netlist in Icarus): control outputs known from the third reset cycle, ingress and APB held | 824 checks passed, 56 cycles | every control output known | `make gates` |
-| Gate level, one-block test with traffic both ways (netlist in Verilator) | 43 checks passed, 2,892 cycles, the same as the RTL | passes one top-level test | `make gates` |
+| abt_top at the layout sizes, synthesized, on `319c5bf` (the RTL of this version) | 200,619 cells, 32 of them macros, 15 minutes, 0.8 GB | | `make gates` |
+| Gate level, reset from X (netlist in Icarus): control outputs known from the third reset cycle, ingress and APB held | 824 checks passed, 56 cycles, on `319c5bf` | every control output known | `make gates` |
+| Gate level, one-block test with traffic both ways (netlist in Verilator) | 43 checks passed, 2,892 cycles, the same as the RTL, on `319c5bf` | passes one top-level test | `make gates` |
 | Mutants of the table | 27 killed, 6 proved equivalent with eqy, 0 waived, of 33 rows | 30 killed, at most 2 waived | `make mutants` |
 
 
@@ -209,9 +214,12 @@ These stand as of this version. Each is a line and a reason.
 - A coverage build can take a different random path from a plain build of the same test, so a test must pass on both. `make test` runs the coverage builds and the mutants run the plain ones.
 - The Ethernet stream CAM is about 120,000 cells.
 - abt_egate (55,050 cells alone) is past what one layout run takes here, so `make pnr` lays it out as its four submodules (`syn/README.md`, abt_egate in parts). No run checks the paths between the parts, whose ports get the SDC's 556 ps budget. The worst such path crosses tx, select and queue and had +463.8 ps before placement in a hierarchical synthesis.
-- Lowering a class reservation while that class holds cells can leave more than 1,901 cells charged, so a frame within its quota can then find no cell and be dropped as no buffer until the class drains. The register map says to change reservations only while that direction is idle, and the RTL does not enforce it.
+- Changing a class reservation while the direction holds cells can leave more than 1,901 cells charged, so a frame within its quota can then find no cell and be dropped as no buffer until the direction drains. The register map states this outcome and says to change reservations only while the direction is idle, and the RTL does not enforce it. e2r_reserve_change and r2e_reserve_change check the outcome, and the bufm checker's reserve properties are off from such a change until every cell is free again.
 - Outside e2r_quota_exact, the top-level scoreboard marks frames near their quota as possibly refused with an 8-cell margin, so admission over quota is checked exactly only in that test, with `m_radio` stopped. The hold model also counts frames that the quota may refuse in its slot counts and largest admitted release time.
 - Unless a test sets `step_checks`, the scoreboard does not check the release of a held frame due within one step size after a forward step.
 - `make pnr` signs off four units of eight, abt_tbase, abt_parse, abt_csr and abt_seq, and the part `abt_egate_tx` of egate. abt_stamp is routed with no DRC violation but misses hold after two runs: -0.6 ps at WC and -12.6 ps at BC at best, and -1.2 and -13.7 ps with a 25 ps margin in the flow's hold repair, so the miss stands. Both runs fail on two paths into the write data of its link RAM, whose macro clock came out later than the repair estimated. `config.mk` now aims the repair 50 ps higher at macro pins, which was run only up to global routing on stamp. abt_bufm stopped in the floorplan on a power-grid channel between its macros (fixed in `config.mk` with a 5 um halo, not laid out since). `abt_egate_select` stopped in CTS when the hold repair reached the flow's buffer limit with -59.8 ps left on a flop loaded straight from an input port. abt_hold, `abt_egate_gcl` and `abt_egate_queue` have not been laid out. abt_seq was laid out before the macro hold target was added. abt_top whole at the layout sizes synthesized to 223,939 cells and was too large to start. abt_tbase was laid out with its core at 12%, before units without macros went to 40%.
-- The full-size `make synth` figures (447,797 cells) predate the cuts to bufm and egate and have not been measured again.
+- The full-size `make synth` figures (447,797 cells) were measured on `2569fa5`. The RTL of tbase, csr, bufm, hold, egate, abt_top and the RAM wrapper has changed since, and they have not been measured again.
+- While a change is pending, a frame that starts before the switch must also fit the running list, so a window that spans the switch (open at the end of the running list and at the start of the new one) is not used across the switch. Such a frame starts at the switch instead.
+- The gate model's check of frames chosen before a request (`judge_from_request`) takes a frame that arrived before a request as chosen before it, so it can flag a frame that was chosen after the request and rightly runs past the switch. Tests that set it keep their traffic clear of that case, and gates_moved_random leaves it off.
+- The top-level board bounds a held frame's time from commit to its first beat by MAX_HOLD plus a slot, which counts time spent behind a closed gate and a backlog of its class. gates_moved_random therefore sends no held frames.
 - The gate-level traffic run is in Verilator, so X during traffic is not checked, and the netlist is the synthesized one at the layout sizes and zero delay, not a routed one.
