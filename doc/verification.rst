@@ -1820,12 +1820,12 @@ RAM macros may be excluded.
 Results
 ~~~~~~~
 
-``.ci/run`` was run in a fresh clone on a machine with 8 cores, shared
-with a gate-level synthesis. Its ``make test`` step built the testbenches
-for coverage and ran the 166 tests of the lists, which all passed, and
-``make coverage`` then reported from their data in a few seconds. A
-coverage build used 28% more CPU time than a plain build on bufm_random
-(29.1 s against 22.7 s) when that was last measured.
+``.ci/run`` was run on ``f75f8de`` in a fresh clone on a machine with 8
+cores, shared with one layout run. Its ``make test`` step built the
+testbenches for coverage and ran the 201 tests of the lists, which all
+passed, and ``make coverage`` then reported from their data in a few
+seconds. A coverage build used 28% more CPU time than a plain build on
+bufm_random (29.1 s against 22.7 s) when that was last measured.
 
 .. list-table::
    :header-rows: 1
@@ -1838,36 +1838,36 @@ coverage build used 28% more CPU time than a plain build on bufm_random
      - 331 of 331, 100%
      - 126 of 127, 99.2%
    * - tbase
-     - 233 of 233, 100%
-     - 93 of 93, 100%
+     - 260 of 260, 100%
+     - 103 of 103, 100%
    * - stamp
      - 189 of 189, 100%
      - 82 of 82, 100%
    * - bufm
-     - 357 of 357, 100%
-     - 175 of 175, 100%
+     - 389 of 389, 100%
+     - 194 of 194, 100%
    * - seq
      - 205 of 205, 100%
      - 83 of 83, 100%
    * - hold
-     - 542 of 544, 99.6%
-     - 218 of 222, 98.2%
+     - 523 of 525, 99.6%
+     - 200 of 203, 98.5%
    * - egate
-     - 825 of 831, 99.3%
-     - 352 of 361, 97.5%
+     - 839 of 843, 99.5%
+     - 355 of 363, 97.8%
    * - csr
-     - 647 of 647, 100%
+     - 648 of 648, 100%
      - 305 of 305, 100%
    * - common (``rtl/common``)
      - 35 of 35, 100%
      - 26 of 26, 100%
    * - Total
-     - 3,364 of 3,372, 99.8%
-     - 1,460 of 1,474, 99.1%
+     - 3,419 of 3,425, 99.8%
+     - 1,474 of 1,486, 99.2%
 
 There are 16 exclusions: the three RAM macro models, five constant
-functions and the defaults of eight state cases. All 68 cover points of
-the plan and all five cover properties of the checkers were hit.
+functions and the defaults of eight state cases. All 76 cover points of
+the plan and all six cover properties of the checkers were hit.
 ``dv/coverage_report.py --missed`` lists the lines and arms that no test
 reaches.
 
