@@ -80,7 +80,7 @@ Worst path into each unit of the full design, from the same run:
 
 The wheel keeps its 2,048 slots because the slot table is one 2048x39 macro at either size, and fewer slots would also force smaller hold range reset values. 512 cells keep every cell-indexed RAM above 4,096 bits, so they stay macros instead of turning into flops.
 
-Even so, abt_top at these sizes synthesizes to about 200,000 cells (see the gate-level results). Most of the logic does not scale with the three sizes: egate's per-class gate datapaths, the CAM's compare logic and the wide datapath registers. So `make pnr` lays the block out unit by unit, each unit at the layout sizes from the same config and SDC. `bash syn/run_pnr.sh abt_stamp` lays out one unit in `build/pnr-stamp/`, and `make pnr` runs every design in `PNR_UNITS`. The script copies `rtl/` and `syn/` into the build folder first, because the flow reads the config again at every step. A design that contains a 2048x39 macro (stamp, hold, bufm, egate and `abt_egate_queue`) has its core filled to 12% only, because that macro is 167 um tall. The others are filled to 40%, which keeps their wires short. `LAYOUT_SIZES=1` reaches a unit run through `VERILOG_TOP_PARAMS`, and slang sets the parameters that the unit has and ignores the others. abt_seq keeps all 256 streams in its layout run, because at 16 streams its state RAM falls under the macro size and goes into flops, which makes the unit larger than at full size. The flow repairs hold twice before detailed routing, after CTS and after global routing, on estimated parasitics. It aims 25 ps above zero (`HOLD_SLACK_MARGIN`), and 75 ps at the input pins of a macro. CTS gives the macros their own clock branch and balances it with delay buffers against the register clock latency as estimated. In abt_stamp the estimate put that latency about 50 ps too high, because the extracted wires at the root of the register tree are faster than estimated. The macro clock therefore arrives later than planned, and hold into the macro pins came out 40 to 62 ps worse after extraction than the repair saw, while paths into flops and ports lost at most 12 ps. So `macro_hold_on.tcl` puts a hold uncertainty of `MACRO_HOLD_MARGIN` (50 ps) on every macro clock pin before each of the two repairs, and `macro_hold_off.tcl` removes it before the stage writes its SDC. The final SDC and the sign-off figures use the constraints of `constraints.sdc` unchanged. Note that the flow writes its reference SDC `updated_clks.sdc` before the hook runs, so that file keeps the uncertainty.
+Even so, abt_top at these sizes synthesizes to about 200,000 cells (see the gate-level results). Most of the logic does not scale with the three sizes: egate's per-class gate datapaths, the CAM's compare logic and the wide datapath registers. So `make pnr` lays the block out unit by unit, each unit at the layout sizes from the same config and SDC. `bash syn/run_pnr.sh abt_stamp` lays out one unit in `build/pnr-stamp/`, and `make pnr` runs every design in `PNR_UNITS`. The script copies `rtl/` and `syn/` into the build folder first, because the flow reads the config again at every step. A design that contains a 2048x39 macro (stamp, hold, bufm, egate and `abt_egate_queue`) has its core filled to 12% only, because that macro is 167 um tall. The others are filled to 40%, which keeps their wires short. `LAYOUT_SIZES=1` reaches a unit run through `VERILOG_TOP_PARAMS`, and slang sets the parameters that the unit has and ignores the others. abt_seq keeps all 256 streams in its layout run, because at 16 streams its state RAM falls under the macro size and goes into flops, which makes the unit larger than at full size. The flow repairs hold twice before detailed routing, after CTS and after global routing, on estimated parasitics. It aims 25 ps above zero (`HOLD_SLACK_MARGIN`), and 75 ps at the input pins of a macro. CTS gives the macros their own clock branch and balances it with delay buffers against the register clock latency as estimated. In abt_stamp the estimate put that latency about 50 ps too high, because the extracted wires at the root of the register tree are faster than estimated. The macro clock therefore arrives later than planned, and hold into the macro pins came out 40 to 62 ps worse after extraction than the repair saw, while paths into flops and ports lost at most 12 ps. So `macro_hold_on.tcl` puts a hold uncertainty of `MACRO_HOLD_MARGIN` (50 ps) on every macro clock pin before each of the two repairs, and `macro_hold_off.tcl` removes it before the stage writes its SDC. The final SDC and the sign-off figures use the constraints of `constraints.sdc` unchanged. Note that the flow writes its reference SDC `updated_clks.sdc` before the hook runs, so that file keeps the uncertainty. For abt_csr the flow's slew and load repair aims 10% inside the limits (`SLEW_MARGIN` and `CAP_MARGIN` in `config.mk`), because its first run under the slew check left 14 input pins up to 6.2 ps past the 320 ps slew limit after extraction.
 
 When the flow is done, the script reads its final report, the router's DRC report and log, and the figures that `pnr_report.tcl` takes from the final database with the extracted parasitics. It stops if any of these or any section in them is missing. A unit passes when every signal net is routed, the router leaves no DRC violation, neither setup nor hold slack is negative at the WC or the BC corner, and no net is past the max slew or max capacitance limit, in the final report or on the extracted parasitics. The final report gives these counts in its `max slew violation count` and `max cap violation count` lines, and `pnr_report.tcl` counts them again after reading the parasitics (its `limits` line). We fail a unit on them because the slack of a net past either limit is extrapolated beyond the library tables.
 
@@ -125,17 +125,19 @@ The layout build does not contain the 14 2048x39 data macros per direction and t
 
 ### Results
 
-No unit meets the pass rule above yet. Every run below was made with `bash syn/run_pnr.sh <unit>` on the version in its row. Slack is in picoseconds from the extracted parasitics of the final database, and the total negative slack was 0 wherever none is given.
+Every run below was made with `bash syn/run_pnr.sh <unit>` on the version in its row. Slack is in picoseconds from the extracted parasitics of the final database, and the total negative slack was 0 wherever none is given.
 
-The five runs in the first table met the pass rule as it stood before the slew and load check was added. Their reports were not kept, so nothing is known about their slew and load, and all five are being laid out again. The RTL of abt_tbase and abt_csr has changed since their runs. abt_tbase ran with its core filled to 12%, before units without macros went to 40%. parse and csr ran at 40%, side by side with the stamp run and with simulations on 8 cores (`NUM_CORES=4`), and took 106 and 72 minutes. abt_seq ran at its full 256 streams with its state RAM in four 256x32 macros, at 40%, with `NUM_CORES=6` beside simulations, and took 103 minutes. Its run predates the macro hold target of `config.mk`. `abt_egate_tx` ran at 40% with `NUM_CORES=6` and took 40 minutes.
+Four units and one part of abt_egate meet the pass rule, slew and load check included. They were laid out on `f8cecf4` (2026-12-21), whose RTL of these units is that of this version, at 40% core utilization, with `NUM_CORES=2` (3 for seq) and five runs side by side on 8 cores. tbase, parse and `abt_egate_tx` took 68, 64 and 71 minutes. The seq run was stopped in detailed routing to free memory and its routing was started again from the same run's global route (`NUM_CORES=4`), about 84 minutes of flow in all. seq keeps its 256 streams, with its state RAM in four 256x32 macros.
 
-| Unit | RTL | Standard cells | Macros | Standard cell area | Die area | Signal nets, unrouted | Router DRC violations | Setup WC | Setup BC | Hold WC | Hold BC |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| `abt_tbase` | `7a2177b` (2026-12-20) | 18,566 | 0 | 2,468 um² | 18,301 um² | 21,154, 0 | 0 | +1,334.3 | +1,817.8 | +41.9 | +14.0 |
-| `abt_parse` | `333f0e8` (2026-12-20) | 12,303 | 0 | 1,793 um² | 4,409 um² | 12,584, 0 | 0 | +1,503.9 | +1,890.6 | +25.7 | +22.8 |
-| `abt_csr` | `eea20cd` (2026-12-20) | 21,757 | 0 | 2,832 um² | 6,454 um² | 24,918, 0 | 0 | +1,083.9 | +1,713.6 | +42.7 | +33.2 |
-| `abt_seq` | `0112e71` (2026-12-20) | 29,848 | 4 (256x32) | 4,138 um² | 13,455 um² | 30,636, 0 | 0 | +1,029.9 | +1,606.7 | +72.4 | +8.0 |
-| `abt_egate_tx` | `a5b19a4` (2026-12-21) | 15,555 | 0 | 2,086 um² | 5,025 um² | 16,202, 0 | 0 | +923.5 | +1,477.8 | +87.8 | +42.8 |
+| Unit | RTL | Standard cells | Macros | Standard cell area | Die area | Signal nets, unrouted | Router DRC violations | Slew, load violations | Setup WC | Setup BC | Hold WC | Hold BC |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `abt_tbase` | `f8cecf4` | 18,016 | 0 | 2,447 um² | 5,735 um² | 20,688, 0 | 0 | 0, 0 | +1,397.3 | +1,848.9 | +56.8 | +22.2 |
+| `abt_parse` | `f8cecf4` | 12,894 | 0 | 1,837 um² | 4,409 um² | 13,175, 0 | 0 | 0, 0 | +1,504.0 | +1,890.8 | +70.9 | +38.5 |
+| `abt_seq` | `f8cecf4` | 30,366 | 4 (256x32) | 4,176 um² | 13,455 um² | 31,154, 0 | 0 | 0, 0 | +1,033.8 | +1,611.6 | +80.0 | +35.6 |
+| `abt_egate_tx` | `f8cecf4` | 15,555 | 0 | 2,086 um² | 5,025 um² | 16,202, 0 | 0 | 0, 0 | +923.5 | +1,477.8 | +87.8 | +42.8 |
+| `abt_csr` | `c19b821` | 22,798 | 0 | 2,918 um² | 6,514 um² | 25,962, 0 | 0 | 0, 0 | +1,100.0 | +1,791.7 | +68.3 | +30.0 |
+
+abt_csr meets it at the second attempt, with the 10% slew and load margin of its repair, on `c19b821` (2026-12-21), whose RTL is that of this version, with `NUM_CORES=4`, in 43 minutes. Its first run on `f8cecf4` without that margin routed with no DRC violation and positive slack (22,797 cells, setup +1,099.1 / +1,794.2 ps, hold +68.7 / +30.5 ps), but left 14 input pins up to 6.2 ps past the 320 ps slew limit, so it missed.
 
 abt_stamp went through the whole flow twice on `0112e71` (2026-12-20), before the slew and load check, and misses sign-off on hold both times. Every net is routed and the router left no DRC violation, but hold slack is negative at both corners. The first run had no hold margin (`NUM_CORES=3`, 145 minutes). The second ran with the 25 ps margin of `config.mk` (`NUM_CORES=4`, 188 minutes, on a machine shared with simulations) and came out slightly worse, so the margin of the flow's repair, which works on estimated parasitics, does not reach the paths that fail after extraction. Both runs fail on the same two paths, from `enqueue_cell_q[10]` and `enqueue_cell_q[0]` through one inverter into the write data pins `wd_in[10]` and `wd_in[0]` of the queue link RAM. After global routing the repair saw them at +27 ps at BC, above its margin. The extra margin at macro pins comes from this analysis. Running only CTS and global routing with it, from the placement of the second run, added 20 hold buffers and put every macro pin at +75.6 ps or more at BC on estimated parasitics. Detailed routing and extraction have not been run with it, so the miss stands with the first run's figures as the best.
 
@@ -178,17 +180,17 @@ Each step prints its check and cycle counts, and the target ends with `make gate
 
 ### Results
 
-Measured with one `make gates` on `d40a675` (2026-12-20) that synthesized its netlist, on a machine shared with a CI run. The RTL of tbase, csr, bufm, hold, egate and abt_top has changed since, and `make gates` has not been run on it.
+Measured with one `make gates` on `319c5bf` (2026-12-21), whose RTL is that of this version, on a machine shared with four layout runs.
 
 | Step | Result | Checks | Cycles | Wall time |
 |---|---|---|---|---|
-| Reset, RTL in Verilator | pass | 824 | 56 | 274 s |
-| Traffic both ways, RTL in Verilator | pass | 43 | 2,892 | 23 s |
-| Synthesis of abt_top at the layout sizes | 199,359 cells, 30 of them macros | | | 17 min, 0.8 GB peak |
-| Reset from X, netlist in Icarus | pass | 824 | 56 | 60 s, of which 27 s compiling |
-| Traffic both ways, netlist in Verilator | pass | 43 | 2,892 | 6.2 min (flatten 1.3 min, build 4.9 min) |
+| Reset, RTL in Verilator | pass | 824 | 56 | 231 s |
+| Traffic both ways, RTL in Verilator | pass | 43 | 2,892 | 174 s |
+| Synthesis of abt_top at the layout sizes | 200,619 cells, 32 of them macros | | | 15 min, 0.8 GB peak |
+| Reset from X, netlist in Icarus | pass | 824 | 56 | 74 s, of which 30 s compiling |
+| Traffic both ways, netlist in Verilator | pass | 43 | 2,892 | 18.4 min (flatten 2.5 min, build 15.9 min) |
 
-The whole target took 27 minutes, and the netlist took exactly as many cycles as the RTL. The flattening and the Verilator front end each peak at about 3.7 GB, one after the other.
+The whole target took about 46 minutes, and the netlist took exactly as many cycles as the RTL. The flattening and the Verilator front end each peak at about 3.7 GB, one after the other.
 
 On the netlist of `2569fa5` (2026-12-20), which had 294,720 cells, the traffic run also passed with seeds 2 to 4, and both netlist checks were run on faulty copies outside the target. With `rst_n` high for the first 8 cycles, the reset testbench found every control output and `time_o` at X on the netlist. With one OR gate before the flop of `m_radio_tdata[12]` changed to an AND in the flattened netlist, the traffic testbench failed on every `m_radio` frame (5 errors).
 
