@@ -127,7 +127,7 @@ The layout build does not contain the 14 2048x39 data macros per direction and t
 
 Every run below was made with `bash syn/run_pnr.sh <unit>` on the version in its row. Slack is in picoseconds from the extracted parasitics of the final database, and the total negative slack was 0 wherever none is given.
 
-Four units and one part of abt_egate meet the pass rule, slew and load check included. They were laid out on `f8cecf4` (2026-12-21), whose RTL of these units is that of this version, at 40% core utilization, with `NUM_CORES=2` (3 for seq) and five runs side by side on 8 cores. tbase, parse and `abt_egate_tx` took 68, 64 and 71 minutes. The seq run was stopped in detailed routing to free memory and its routing was started again from the same run's global route (`NUM_CORES=4`), about 84 minutes of flow in all. seq keeps its 256 streams, with its state RAM in four 256x32 macros.
+Four units and one part of abt_egate meet the pass rule, slew and load check included, all at 40% core utilization. tbase, parse, seq and `abt_egate_tx` were laid out on `f8cecf4` (2026-12-21), whose RTL of these units is that of this version, with `NUM_CORES=2` (3 for seq), side by side with csr's first run on 8 cores. tbase, parse and `abt_egate_tx` took 68, 64 and 71 minutes. The seq run was stopped in detailed routing to free memory and its routing was started again from the same run's global route (`NUM_CORES=4`), about 84 minutes of flow in all. seq keeps its 256 streams, with its state RAM in four 256x32 macros.
 
 | Unit | RTL | Standard cells | Macros | Standard cell area | Die area | Signal nets, unrouted | Router DRC violations | Slew, load violations | Setup WC | Setup BC | Hold WC | Hold BC |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
