@@ -215,11 +215,11 @@ eligible when all of these hold:
 
 A held frame's release time is R = ingress time (from the trailer) +
 BRIDGE_DELAY, and S = R plus the schedule offset (SCHED_OFFSET). After a
-backward step, a frame whose R is at or below the largest R admitted
-before the step keeps the offset that was in force before it, so S keeps
-the order of R. The hold section of the specification gives the boundary
-records behind this rule. When hold admits a frame it applies these
-tests in order:
+backward step, a frame whose R is at or below the largest R admitted before
+the step keeps the offset that was in force before the step, or the older
+offset of an earlier step whose record still covers it, so S keeps the order
+of R. The hold section of the specification gives the boundary records
+behind this rule. When hold admits a frame it applies these tests in order:
 
 .. list-table::
    :header-rows: 1

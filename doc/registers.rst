@@ -719,8 +719,8 @@ because the margin is longer than a 9,212-byte frame on the wire
 (7,389 ns) plus the 128 ns start allowance. Egate takes the switch in the
 cycle after the first cycle in which local time is at or past the instant
 (one cycle later in the rare case given in the egate section). A write
-whose ``pready`` falls in either of these two cycles, after local time has
-reached the instant, still moves the switch in the same way.
+whose ``pready`` falls in any cycle from the first cycle at or past the
+instant up to the switch cycle still moves the switch in the same way.
 
 Stream tables
 ~~~~~~~~~~~~~

@@ -379,12 +379,12 @@ looks up the running entry of the new list (see below), which is the first
 entry with a nonzero interval, or the last entry if every entry before it
 has interval 0.
 
-A change request or an entry write to the pending list that egate sees
-after local time has reached the instant, in the first clock at or past it
-or in the switch clock, still replaces the pending change. Local time is
-then less than two clocks (5.6 ns) past the instant. The switch does not
-happen there but at the new instant, at least 8,192 ns after the write,
-and the running list stays in force until then.
+A change request or an entry write to the pending list that egate sees after
+local time has reached the instant, in any cycle from the first cycle at or
+past the instant up to the switch cycle, still replaces the pending change.
+Local time is then less than three clocks (8.3 ns) past the instant. The
+switch does not happen there but at the new instant, at least 8,192 ns after
+the write, and the running list stays in force until then.
 
 For example, a request with base 0 and a 1 ms cycle made when local time
 is 1,700,000,000,867,968,428 ns gives T' = ...867,972,524 ns and a switch at

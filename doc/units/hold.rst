@@ -194,13 +194,14 @@ so it stays monotonic. The floor keeps the retire time of the record it came
 from and retires by the same rule. A further step moves the floor up to the
 next oldest record.
 
-A backward step that comes when no frame has raised the largest R since
-the last backward step adds no record, so records are not used up. It only
-moves the newest record's retire time to the new offset. A step is applied when no
-frame is in the offset stage, and its retire time is ready seven cycles
-later. Frames in later stages already carry their offset, and the boundary
-includes them. Hold is not ready for another step until the retire time is
-in place.
+A backward step that comes while a record is live, and when no frame has
+raised the largest R since the last backward step, adds no record, so
+records are not used up. It only moves the newest record's retire time to
+the new offset. With no record live, it records a boundary like any other
+backward step. A step is applied when no frame is in the offset stage, and
+its retire time is ready seven cycles later. Frames in later stages already
+carry their offset, and the boundary includes them. Hold is not ready for
+another step until the retire time is in place.
 
 Wheel and loader
 ^^^^^^^^^^^^^^^^
