@@ -1977,16 +1977,28 @@ be waived, each with its reason in ``dv/mutants/waivers.tsv``.
 Running the table
 ~~~~~~~~~~~~~~~~~
 
-``make mutants`` runs ``dv/mutants/run_mutants.py`` over the rows of the
-units in ``dv/mutants/landed.txt``, which now lists all eight. For each
-row it copies the tree to ``build/mutants/<id>``, replaces the line and
-runs the row's tests from the unit's ``tests.list`` on plain builds. The
-line is taken at its number or, when the text there differs, where the
-old text appears exactly once in the file, so a row follows its line
-when code above it moves. A row is killed when at least one of its tests
-fails. A test that runs into its wall-clock limit also fails, so we read
-the first error of every killed row in its test logs, which are kept
-under ``build/mutants/<id>/build/sim/logs``.
+``make mutants`` runs ``dv/mutants/run_mutants.py`` over the rows of
+``table.tsv`` and ``reported.tsv`` for the units in
+``dv/mutants/landed.txt``, which now lists all eight. For each row it
+copies the tree to ``build/mutants/<id>``, replaces the line and runs the
+row's tests on plain builds, taking them from the unit's ``tests.list``
+and from ``dv/top/tests.list``. The line is taken at its number or, when
+the text there differs, where the old text appears exactly once in the
+file, so a row follows its line when code above it moves. The old text is
+compared with the line stripped of its indent, so a continuation line
+(r02) is given without its leading spaces.
+
+A row is killed only when ``dv/run_tests.py`` prints a ``FAIL`` line for
+one of the row's own tests. A row that names a test found in neither list
+is reported as ``test missing`` before anything is built, because running
+the tests that are there would judge the row on part of its tests. A run
+that stops for another reason (a failed build, no test matched, a test
+name used twice across the two lists) exits non-zero as well, but it is
+reported as ``does not build`` or ``run failed`` and never as a kill.
+Each of these fails ``make mutants``, as does a survivor that is not
+waived. A test that runs into its wall-clock limit prints a ``FAIL`` line
+too, so we read the first error of every killed row in its test logs,
+which are kept under ``build/mutants/<id>/build/sim/logs``.
 
 Rows listed in ``dv/mutants/equivalent.tsv`` are not simulated.
 ``dv/mutants/eqy/run_eqy.sh`` proves with eqy that the unit with the
@@ -2039,13 +2051,54 @@ matches it, as a draw would.
        already known or a read is in flight, and a read can then fall in
        the cycle of a push.
 
+Reported faults
+~~~~~~~~~~~~~~~
+
+Faults that were reported against the block from outside the draw are
+kept in ``dv/mutants/reported.tsv``, so that ``table.tsv`` stays as drawn.
+The file has the same columns as the table, and its ids run from r01.
+Each of these faults is seen at the ports of ``abt_top``, so its row names
+top-level tests from ``dv/top/tests.list``. The rows are run and judged
+like drawn rows and share the waiver limit, but they are not part of the
+30 drawn lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 25 46 22
+
+   * - Row
+     - Line
+     - Fault
+     - Tests
+   * - r01
+     - ``abt_egate_gcl.sv:263``
+     - The gates follow the list when either the list is enabled or the
+       oper bank is valid. A list that software has turned off still
+       closes gates, and an enabled list closes them before its first
+       switch.
+     - gates_list_off, gates_before_switch
+   * - r02
+     - ``abt_csr_table.sv:76``
+     - The index check of the control register is applied to every other
+       address instead. A control write with an index past the table is
+       accepted, and a write anywhere else whose low data bits exceed the
+       table size gets ``pslverr``. At the full 256 streams every index
+       is in range, so the fault shows only in a smaller build.
+     - small_table_range
+   * - r03
+     - ``abt_bufm_free_arb.sv:116``
+     - The round-robin pointer of the free arbiter is not reset and keeps
+       its power-up value. From all zeros no shared free request is ever
+       granted.
+     - powerup_zero, powerup_ones
+
 Results
 ~~~~~~~
 
 ``EQY_JOBS=1 make mutants JOBS=3`` was last run on the current RTL, on an
 8-core machine shared with other jobs, and took 44 minutes. Of the 33
 rows, 27 were killed and 6 were proved equivalent. None survived and none
-is waived.
+is waived. The rows of ``reported.tsv`` were not part of this run.
 Every kill came from a check of the testbench, a bound checker or a
 cycle watchdog, never from a wall-clock limit or a failed build. Before
 the run, the 34 tests that the table names passed on the RTL without a

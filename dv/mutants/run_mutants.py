@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
-"""Run the mutants of the landed units, each on a copy of the tree, against its test.
+"""Run the mutants of the landed units, each on a copy of the tree, against its tests.
 
 Rows listed in equivalent.tsv are checked by their eqy proof instead."""
 import argparse
 import concurrent.futures
 import pathlib
+import re
 import shutil
 import subprocess
 import sys
@@ -12,8 +13,12 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 MUTANTS = ROOT / "dv" / "mutants"
 WORK = ROOT / "build" / "mutants"
+TABLES = ["table.tsv", "reported.tsv"]
 EQUIVALENT = set()
 TEST_JOBS = []
+
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import parse_list  # noqa: E402
 
 
 def read_tsv(path):
@@ -22,9 +27,32 @@ def read_tsv(path):
     return [dict(zip(header, l.split("\t"))) for l in lines[1:]]
 
 
-def tests_list(unit):
-    path = ROOT / "dv" / "unit" / unit / "tests.list"
-    return path.relative_to(ROOT).as_posix()
+def test_lists(unit):
+    return [f"dv/unit/{unit}/tests.list", "dv/top/tests.list"]
+
+
+def missing_tests(row):
+    listed = {t["name"] for path in test_lists(row["unit"]) for t in parse_list(ROOT / path)}
+    return [name for name in row["test"].split(",") if name not in listed]
+
+
+def verdict(row, result):
+    # Only a FAIL line of one of the row's own tests is a kill. A run that stops early
+    # (no test matched, a name used twice) also exits non-zero, and must not count.
+    if "BUILD FAILED" in result.stdout:
+        return "does not build"
+    own = set(row["test"].split(","))
+    failed = set(re.findall(r"^FAIL (\S+): ", result.stdout, re.MULTILINE))
+    if failed & own:
+        return "killed"
+    if result.returncode != 0:
+        lines = [line for line in (result.stdout + result.stderr).splitlines() if line.strip()]
+        return f"run failed ({lines[-1] if lines else f'exit code {result.returncode}'})"
+    ran = (set(re.findall(r"^PASS (\S+)$", result.stdout, re.MULTILINE))
+           | set(re.findall(r"^KNOWN ISSUE (\S+): ", result.stdout, re.MULTILINE)))
+    if own - ran:
+        return f"run failed (no result for {' '.join(sorted(own - ran))})"
+    return "survived"
 
 
 def prove(row):
@@ -38,6 +66,9 @@ def prove(row):
 def run(row):
     if row["id"] in EQUIVALENT:
         return prove(row)
+    missing = missing_tests(row)
+    if missing:
+        return row, f"test missing ({' '.join(missing)})"
     copy = WORK / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
@@ -65,15 +96,11 @@ def run(row):
     source.write_text("".join(lines))
 
     result = subprocess.run(
-        [sys.executable, "dv/run_tests.py", "--list", tests_list(row["unit"]), "--only",
+        [sys.executable, "dv/run_tests.py", "--list", *test_lists(row["unit"]), "--only",
          *row["test"].split(","), *TEST_JOBS],
         cwd=copy, capture_output=True, text=True)
     (WORK / f"{row['id']}.log").write_text(result.stdout + result.stderr)
-    if "BUILD FAILED" in result.stdout:
-        return row, "does not build"
-    if "no test matched" in result.stdout + result.stderr:
-        return row, "test missing"
-    return row, "killed" if result.returncode != 0 else "survived"
+    return row, verdict(row, result)
 
 
 def main():
@@ -87,7 +114,11 @@ def main():
 
     if args.test_jobs:
         TEST_JOBS.extend(["--jobs", str(args.test_jobs)])
-    rows = read_tsv(MUTANTS / "table.tsv")
+    rows = [row for name in TABLES for row in read_tsv(MUTANTS / name)]
+    ids = [row["id"] for row in rows]
+    doubled = sorted({i for i in ids if ids.count(i) > 1})
+    if doubled:
+        sys.exit(f"mutant ids used twice: {' '.join(doubled)}")
     EQUIVALENT.update(r["id"] for r in read_tsv(MUTANTS / "equivalent.tsv"))
     landed = {word for line in (MUTANTS / "landed.txt").read_text().splitlines()
               if not line.startswith("#") for word in line.split()}

@@ -18,9 +18,12 @@ cp -r rtl "$work/gate/"
 python3 - "$id" "$work/gate" <<'PY'
 import pathlib, sys
 ident, gate = sys.argv[1], pathlib.Path(sys.argv[2])
-lines = [l for l in pathlib.Path("dv/mutants/table.tsv").read_text().splitlines() if l.strip()]
-header = lines[0].split("\t")
-row = next(dict(zip(header, l.split("\t"))) for l in lines[1:] if l.split("\t")[0] == ident)
+rows = []
+for table in ("table.tsv", "reported.tsv"):
+    lines = [l for l in pathlib.Path("dv/mutants", table).read_text().splitlines() if l.strip()]
+    header = lines[0].split("\t")
+    rows += [dict(zip(header, l.split("\t"))) for l in lines[1:]]
+row = next(r for r in rows if r["id"] == ident)
 source = gate / row["file"]
 text = source.read_text().splitlines(keepends=True)
 hits = [i for i, t in enumerate(text) if t.strip() == row["old"]]
