@@ -25,6 +25,14 @@ There are two testbench tops that share one package (``dv/top``):
      - The two ends of a hop (A and B) on one clock, with a modem model in
        each direction. Both ends load the same time in the same cycle.
 
+``abt_tb_one`` takes the three size parameters of abt_top and passes them
+on to the model, the scoreboards and the register view, so the free-cell
+count, the class 7 reservation at reset and the number of stream table
+entries follow the build. ``dv/top/abt_tb_one.f`` builds it at full size.
+``dv/top/abt_tb_small.f`` builds it at the sizes of the layout build
+(NumCells 512, NumSlots 2,048 and NumStreams 16, as ``LAYOUT_PARAMS`` in
+the Makefile), and small_table_range is the test that runs on it.
+
 A test is chosen with ``+test=NAME``. ``+frames=N`` sizes the stimulus,
 ``+seed=S`` changes the stimulus seed (in ``abt_tb_hop`` also the seeds of
 the MAC and modem models) and ``+max_cycles=N`` sets the watchdog, which
@@ -141,7 +149,8 @@ may be refused never reaches hold, so a late release by such a frame is
 open as well. The block keeps a held frame that it took until S, so a
 drain waits until the S of every held frame left open has passed, and then
 for quiet ports. After a drain every counter is read through APB and
-compared with the model, and both free-cell counts must be 2,048.
+compared with the model, and both free-cell counts must equal the
+build's cell count (2,048 at full size).
 
 Forward steps need two more allowances. A frame that is still on its way
 to hold when a step lands, or that arrives while the step waits in tbase,
@@ -752,6 +761,21 @@ Tests
        field. Writes without the command bit of CTRL, QBV_ENTRY_CTRL and
        TABLE_CTRL change nothing.
      - unmapped words
+   * - small_table_range
+     - In the 16-stream build, TABLE_CTRL writes to both tables with
+       INDEX 16, 17, 31, 32, 64, 128, 200, 254, 255 and two random values
+       past the table, with and without WRITE, must get ``pslverr`` and
+       leave INDEX, the read-back and all 16 entries unchanged. So must
+       INDEX 16 with reserved bits set, while selects of entries 0, 5
+       and 15 are accepted. Staging words of any value are taken and read
+       back, including words whose low byte reads as 16 or more (DA_LO
+       0xFFFF_FFFF or 0x0000_001F), and they land in the entry. Frames to
+       entries 0, 7 and 15 must then carry the entry's stream index and,
+       queued behind class 0 frames at a stopped port, leave by the
+       entry's class. Radio frames for entry 9, written without VALID,
+       and for indices 16, 17, 200 and 255 are dropped as unknown stream,
+       and a held frame of entry 15 leaves at its S.
+     - table accesses, entries compared
    * - csr_reset_access
      - A reset 1,000 cycles into a write waiting for INIT_DONE, one in the
        setup phase and one in the pready cycle, each followed by a correct

@@ -30,7 +30,7 @@ class abt_e2r_board;
     this.out_monitor = out_monitor;
     in_frames = in_monitor.subscribe();
     out_frames = out_monitor.subscribe();
-    quota = new();
+    quota = new(cfg.cells);
     counts = new();
     reset();
   endfunction
@@ -79,7 +79,7 @@ class abt_e2r_board;
     e.stream = StreamNone;
     e.tclass = h.vlan ? cfg.e2r_pcp_class[h.pcp] : cfg.e2r_default_class;
     // the stream table is compared in the cycle that ends two edges after beat 1
-    for (int i = 0; i < int'(Streams); i++) begin
+    for (int i = 0; i < int'(cfg.streams); i++) begin
       abt_stream_entry_t t;
       t = cfg.entry_at(0, i, f.second_cycle + 2);
       if (t.valid && t.da == h.da && t.vlan == h.vlan && (!h.vlan || t.vid == h.vid)) begin
@@ -361,7 +361,7 @@ class abt_r2e_board;
     this.out_sink = out_sink;
     seq = new(cfg);
     hold = new(cfg, tmon);
-    quota = new();
+    quota = new(cfg.cells);
     counts = new();
     late_limit_cycles = (longint'(MaxLenLimit + 24) * 800 + 2777) / 2778 + 2;
     reset();
@@ -450,7 +450,7 @@ class abt_r2e_board;
       else if (t.version != 1) e.drop = DropTrailerVersion;
       else if (t.stream != StreamNone) begin
         // the attribute entry is read in the cycle that ends two edges after tlast
-        if (t.stream < Streams) attr = cfg.entry_at(1, t.stream, f.last_cycle + 2);
+        if (t.stream < cfg.streams) attr = cfg.entry_at(1, t.stream, f.last_cycle + 2);
         else attr = '0;
         if (!attr.valid) e.drop = DropUnknownStream;
         else e.fate = FateSend;
@@ -548,10 +548,10 @@ class abt_r2e_board;
       if (at > e.commit_cycle) break;
       size_ns = abt_time_diff_ns(tmon.jump_to[i], tmon.jump_from[i]);
       wait_end = 0;
-      if (size_ns <= TurnNs + longint'(SlotNs)) begin
-        if (size_ns + longint'(cfg.max_hold) >= TurnNs) wait_end = at + 3 * longint'(size_ns / SlotNs) + 3_000;
+      if (size_ns <= cfg.turn_ns() + longint'(SlotNs)) begin
+        if (size_ns + longint'(cfg.max_hold) >= cfg.turn_ns()) wait_end = at + 3 * longint'(size_ns / SlotNs) + 3_000;
       end else if (longint'(cfg.max_hold) + longint'(cfg.late_tolerance) + sweep_cycles * longint'(ClockPs) / 1000 +
-                   2 * longint'(SlotNs) >= TurnNs)
+                   2 * longint'(SlotNs) >= cfg.turn_ns())
         wait_end = at + 2 * sweep_cycles;
       if (wait_end > stall_end) stall_end = wait_end;
     end

@@ -26,13 +26,14 @@ class abt_block_env;
 
   function new(string name, virtual abt_ctl_if ctl, virtual abt_apb_if apb_if, virtual abt_stream_if s_eth,
                virtual abt_stream_if m_radio, virtual abt_stream_if s_radio, virtual abt_stream_if m_eth,
-               longint unsigned seed);
+               longint unsigned seed, int unsigned cells = Cells, int unsigned slots = Slots,
+               int unsigned streams = Streams);
     this.name = name;
     this.ctl = ctl;
     apb = new({name, ".apb"}, apb_if);
     tmon = new({name, ".time"}, ctl);
-    cfg = new();
-    regs = new();
+    cfg = new(cells, slots, streams);
+    regs = new(cells);
 
     eth_source = new({name, ".s_eth"}, s_eth, ctl, seed * 16 + 1);
     eth_source.stamp_time = 1;
@@ -354,10 +355,10 @@ class abt_block_env;
   task check_free_cells(string when);
     bit [31:0] value;
     apb.read(RegE2rFreeCells, value);
-    abt_log::check(value == Cells, $sformatf("%s %s E2R_FREE_CELLS", name, when),
-                   $sformatf("%0d", Cells), $sformatf("%0d", value));
+    abt_log::check(value == cfg.cells, $sformatf("%s %s E2R_FREE_CELLS", name, when),
+                   $sformatf("%0d", cfg.cells), $sformatf("%0d", value));
     apb.read(RegR2eFreeCells, value);
-    abt_log::check(value == Cells, $sformatf("%s %s R2E_FREE_CELLS", name, when), $sformatf("%0d", Cells),
+    abt_log::check(value == cfg.cells, $sformatf("%s %s R2E_FREE_CELLS", name, when), $sformatf("%0d", cfg.cells),
                    $sformatf("%0d", value));
   endtask
 

@@ -12,8 +12,12 @@ class abt_table_write;
   abt_stream_entry_t entry;
 endclass
 
-// What software has written, as the model sees it
+// What software has written, as the model sees it, and the sizes of the build. Tables keep
+// 256 entries whatever the build, because an entry past its own size is never written.
 class abt_cfg;
+  int unsigned cells;
+  int unsigned slots;
+  int unsigned streams;
   abt_stream_entry_t eth_table[Streams];
   abt_stream_entry_t radio_table[Streams];
   abt_table_write eth_writes[Streams][$];
@@ -42,8 +46,15 @@ class abt_cfg;
   bit [31:0] egress_latency;
   bit [39:0] increment;
 
-  function new();
+  function new(int unsigned cells = Cells, int unsigned slots = Slots, int unsigned streams = Streams);
+    this.cells = cells;
+    this.slots = slots;
+    this.streams = streams;
     reset();
+  endfunction
+
+  function longint turn_ns();
+    return longint'(slots) * longint'(SlotNs);
   endfunction
 
   function void reset();
@@ -64,8 +75,8 @@ class abt_cfg;
     e2r_default_class = 0;
     r2e_default_class = 0;
     for (int c = 0; c < 8; c++) begin
-      e2r_reserve[c] = c == 7 ? 1404 : 0;
-      r2e_reserve[c] = c == 7 ? 1612 : 0;
+      e2r_reserve[c] = c == 7 ? abt_reserve_at_reset(cells, 0) : 0;
+      r2e_reserve[c] = c == 7 ? abt_reserve_at_reset(cells, 1) : 0;
       e2r_shared_limit[c] = 2047;
       r2e_shared_limit[c] = 2047;
     end
@@ -503,14 +514,17 @@ class abt_hold_model;
   endfunction
 endclass
 
-localparam int InFlightReserve = 147;
-
 // Cells held per class, to tell when a frame may meet a full quota
 class abt_quota_model;
+  int unsigned cells;
   int unsigned reserve[8];
   int unsigned shared_limit[8];
   int used[8];
   int margin_cells = 8;
+
+  function new(int unsigned cells = Cells);
+    this.cells = cells;
+  endfunction
 
   function void set(int unsigned reserve_in[8], int unsigned shared_in[8]);
     reserve = reserve_in;
@@ -521,7 +535,7 @@ class abt_quota_model;
     int total;
     total = 0;
     foreach (reserve[c]) total += reserve[c];
-    return int'(Cells) - InFlightReserve - total;
+    return int'(cells) - InFlightReserve - total;
   endfunction
 
   function int shared_used();

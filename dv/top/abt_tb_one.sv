@@ -1,9 +1,14 @@
 // Top-level testbench with one block
 `timescale 1ps / 1ps
 
-module abt_tb_one;
+module abt_tb_one
   import abt_pkg::*;
   import abt_tb_pkg::*;
+#(
+    parameter int unsigned NumCells   = Cells,
+    parameter int unsigned NumSlots   = Slots,
+    parameter int unsigned NumStreams = Streams
+);
 
   logic clk = 0;
   always #(ClockPs / 2) clk = ~clk;
@@ -15,7 +20,11 @@ module abt_tb_one;
   abt_stream_if s_radio (.clk(clk));
   abt_stream_if m_eth (.clk(clk));
 
-  abt_top dut (
+  abt_top #(
+    .NumCells  (NumCells),
+    .NumSlots  (NumSlots),
+    .NumStreams(NumStreams)
+  ) dut (
     .clk           (clk),
     .rst_n         (ctl.rst_n),
     .s_eth_tdata   (s_eth.tdata),
@@ -63,7 +72,7 @@ module abt_tb_one;
     // asynchronous reset never sees, so make the edge
     ctl.rst_n = 1;
     #1 ctl.rst_n = 0;
-    env = new("A", ctl, apb, s_eth, m_radio, s_radio, m_eth, 1);
+    env = new("A", ctl, apb, s_eth, m_radio, s_radio, m_eth, 1, NumCells, NumSlots, NumStreams);
     tests = new(ctl);
     tests.add_env(env);
     tests.main();

@@ -69,6 +69,17 @@ localparam bit [11:0] RegR2eDefaultClass = 12'h258;
 localparam bit [11:0] RegE2rQuota = 12'h280;
 localparam bit [11:0] RegR2eQuota = 12'h2A0;
 localparam int unsigned ReserveSumMax = 1901;
+localparam int InFlightReserve = 147;
+
+// Class 7 reservation at reset in a build of the given cell count. Where the full-size value
+// does not fit, the register map makes it half of what the reservations may add up to.
+function automatic int unsigned abt_reserve_at_reset(int unsigned cells, bit radio);
+  int unsigned full;
+  int unsigned reservable;
+  full = radio ? 1612 : 1404;
+  reservable = cells - InFlightReserve;
+  return full <= reservable ? full : reservable / 2;
+endfunction
 
 localparam bit [11:0] RegQbvCtrl = 12'h300;
 localparam bit [11:0] RegQbvStatus = 12'h304;
@@ -157,7 +168,7 @@ class abt_reg_model;
     by_addr[addr] = info;
   endfunction
 
-  function new();
+  function new(int unsigned cells = Cells);
     add("ID", RegId, AccessRo, IdValue, 32'hFFFF_FFFF);
     add("STATUS", RegStatus, AccessRo, StatusInitDone, 32'h7);
     add("CTRL", RegCtrl, AccessW1, 0, 32'h1);
@@ -165,8 +176,8 @@ class abt_reg_model;
     add("IRQ_ENABLE", RegIrqEnable, AccessRw, 0, 32'h7F);
     add("E2R_FREE_THRESHOLD", RegE2rFreeThreshold, AccessRw, 0, 32'hFFF);
     add("R2E_FREE_THRESHOLD", RegR2eFreeThreshold, AccessRw, 0, 32'hFFF);
-    add("E2R_FREE_CELLS", RegE2rFreeCells, AccessRo, 2048, 32'hFFF);
-    add("R2E_FREE_CELLS", RegR2eFreeCells, AccessRo, 2048, 32'hFFF);
+    add("E2R_FREE_CELLS", RegE2rFreeCells, AccessRo, cells, 32'hFFF);
+    add("R2E_FREE_CELLS", RegR2eFreeCells, AccessRo, cells, 32'hFFF);
 
     add("TBASE_INCR_FRAC", RegTbaseIncrFrac, AccessStaged, 32'hC71C_71C7, 32'hFFFF_FFFF);
     add("TBASE_INCR_INT", RegTbaseIncrInt, AccessCommit, 32'h02, 32'hFF);
@@ -208,9 +219,9 @@ class abt_reg_model;
 
     for (int c = 0; c < 8; c++) begin
       add($sformatf("E2R_QUOTA%0d", c), RegE2rQuota + 12'(4 * c), AccessRw,
-          {4'h0, 12'd2047, 4'h0, c == 7 ? 12'd1404 : 12'd0}, 32'h0FFF_0FFF);
+          {4'h0, 12'd2047, 4'h0, c == 7 ? 12'(abt_reserve_at_reset(cells, 0)) : 12'd0}, 32'h0FFF_0FFF);
       add($sformatf("R2E_QUOTA%0d", c), RegR2eQuota + 12'(4 * c), AccessRw,
-          {4'h0, 12'd2047, 4'h0, c == 7 ? 12'd1612 : 12'd0}, 32'h0FFF_0FFF);
+          {4'h0, 12'd2047, 4'h0, c == 7 ? 12'(abt_reserve_at_reset(cells, 1)) : 12'd0}, 32'h0FFF_0FFF);
     end
 
     add("QBV_CTRL", RegQbvCtrl, AccessRw, 0, 32'h1);

@@ -195,14 +195,17 @@ class abt_tests;
     end
   endtask
 
+  // bufm builds its free list and hold clears its slot table, one entry a cycle each
   task measure_init();
     longint unsigned released;
+    longint unsigned least;
     released = ctl.cb.cycle;
+    least = envs[0].cfg.cells > envs[0].cfg.slots ? envs[0].cfg.cells : envs[0].cfg.slots;
     while (envs[0].eth_in_monitor.vif.monitor_cb.tready !== 1'b1 && ctl.cb.cycle - released < 20_000) @(ctl.cb);
     init_cycles = ctl.cb.cycle - released;
     abt_log::figure("init_cycles", $sformatf("%0d", init_cycles));
-    abt_log::check(init_cycles >= Cells && init_cycles <= 4096, "cycles from reset release to s_eth_tready",
-                   "2,048 to 4,096", $sformatf("%0d", init_cycles));
+    abt_log::check(init_cycles >= least && init_cycles <= 4096, "cycles from reset release to s_eth_tready",
+                   $sformatf("%0d to 4096", least), $sformatf("%0d", init_cycles));
     foreach (envs[i]) envs[i].wait_init();
   endtask
 
@@ -420,6 +423,7 @@ class abt_tests;
       "held_spaced": test_held_spaced();
       "gates_moved_random": test_gates_moved_random();
       "gates_moved_rewrite", "gates_moved_change", "gates_moved_late": abt_moved_run(this);
+      "small_table_range": test_small_table_range();
       default: abt_log::error("plusarg +test", "a known test name", name == "" ? "none" : name);
     endcase
     finish();
@@ -568,6 +572,20 @@ class abt_tests;
   extern function longint spaced_gap(int shape, int len);
   extern task test_held_spaced();
   extern task test_gates_moved_random();
+
+  // Stream tables in the build with fewer streams
+  int unsigned table_accesses;
+  int unsigned entries_compared;
+  bit [7:0] table_index[2];
+  extern task table_access(bit write, bit [11:0] addr, bit [31:0] wdata, bit refuse, string what,
+                           output bit [31:0] rdata);
+  extern task table_entry_write(bit radio, bit [31:0] ctrl, bit [31:0] da_lo, bit [31:0] da_hi, bit [31:0] attr);
+  extern task check_readback(bit radio, string when);
+  extern task select_entry(bit radio, bit [31:0] ctrl, bit refuse, string what);
+  extern task check_table(bit radio, string when);
+  extern task test_small_table_range();
+  extern task table_priority_eth(bit [47:0] poison_da);
+  extern task table_priority_radio();
   `include "abt_tb_tests_gates.svh"
   `include "abt_tb_tests_gates2.svh"
 endclass
