@@ -40,6 +40,12 @@ from random initial state, the testbench raises ``rst_n`` for 1 ps at time
 0 before asserting it, so that the asynchronous reset sees a falling
 edge.
 
+The runner passes ``+verilator+rand+reset+2 +verilator+seed+1`` ahead of
+the plusargs of a test's line in ``tests.list``, so every test starts from
+the same random power-up pattern. Verilator takes the last value of each
+of these arguments, and a line that gives them again chooses another
+pattern (0 for all zeros, 1 for all ones, or 2 with a new seed).
+
 The bus-functional models are:
 
 .. list-table::
@@ -209,6 +215,21 @@ Tests
        either port. Radio frames of the old streams are then dropped as
        unknown, and traffic resumes once the tables are written again.
      - free cells, held frames and frames waiting before the reset
+   * - powerup_zero, powerup_ones, powerup_seed_2, powerup_seed_3,
+       powerup_seed_4
+     - A flop without its reset value keeps its power-up value, and a
+       suite that always starts from one pattern can miss it. These runs
+       repeat one test from all zeros, all ones and the random patterns of
+       seeds 2, 3 and 4. The test first checks that an undriven probe in
+       the testbench shows the pattern that ``+powerup`` names. After reset
+       400 frames go each way at 10 Gb/s, seven in eight of 1,500 bytes and
+       the rest of 60 to 127 bytes, on held and unheld streams and as best
+       effort, while ``m_radio`` is always ready. That is about 8,500 cells
+       per direction, and fewer than four times the 2,048 cells fail the
+       test. After the drain every frame must have left as the model
+       predicts, every drop counter must read 0 except the one start-up
+       discard on each port, and both free-cell registers must read 2,048.
+     - power-up probe, cells per direction
    * - e2r_path
      - Every ``m_radio`` frame and trailer under 30% backpressure, all
        Ethernet drop reasons, jumbo frames, frames from

@@ -59,6 +59,9 @@ interface abt_ctl_if (
   logic [79:0] time_o;
   longint unsigned cycle = 0;
 
+  // Never driven, so it keeps the simulator's power-up value
+  logic [31:0] powerup_probe;
+
   always @(posedge clk) cycle <= cycle + 1;
 
   clocking cb @(posedge clk);

@@ -420,6 +420,7 @@ class abt_tests;
       "held_spaced": test_held_spaced();
       "gates_moved_random": test_gates_moved_random();
       "gates_moved_rewrite", "gates_moved_change", "gates_moved_late": abt_moved_run(this);
+      "powerup": test_powerup();
       default: abt_log::error("plusarg +test", "a known test name", name == "" ? "none" : name);
     endcase
     finish();
@@ -568,6 +569,9 @@ class abt_tests;
   extern function longint spaced_gap(int shape, int len);
   extern task test_held_spaced();
   extern task test_gates_moved_random();
+  extern task check_powerup_pattern();
+  extern task check_no_drops(abt_block_env env);
+  extern task test_powerup();
   `include "abt_tb_tests_gates.svh"
   `include "abt_tb_tests_gates2.svh"
 endclass
