@@ -425,6 +425,7 @@ class abt_tests;
       "gates_moved_rewrite", "gates_moved_change", "gates_moved_late": abt_moved_run(this);
       "gates_list_off": test_gates_list_off();
       "small_table_range": test_small_table_range();
+      "powerup": test_powerup();
       default: abt_log::error("plusarg +test", "a known test name", name == "" ? "none" : name);
     endcase
     finish();
@@ -588,6 +589,9 @@ class abt_tests;
   extern task test_small_table_range();
   extern task table_priority_eth(bit [47:0] poison_da);
   extern task table_priority_radio();
+  extern task check_powerup_pattern();
+  extern task check_no_drops(abt_block_env env);
+  extern task test_powerup();
   `include "abt_tb_tests_gates.svh"
   `include "abt_tb_tests_gates2.svh"
 endclass
