@@ -2154,7 +2154,7 @@ like drawn rows and share the waiver limit, but they are not part of the
      - The round-robin pointer of the free arbiter is not reset and keeps
        its power-up value. From all zeros no shared free request is ever
        granted.
-     - powerup_zero, powerup_ones
+     - powerup_zero, powerup_seed_2
 
 Results
 ~~~~~~~
