@@ -599,6 +599,23 @@ Tests
        must move the switch and one 3 clocks after W must not.
      - as gates_moved_rewrite, switches taken back by a write in each
        clock after the first at W
+   * - gates_before_switch
+     - No list is in force before the first switch, so every gate must be
+       open. The test sets ENABLE with no request, and then requests a
+       first list whose base lies 300 us ahead. That list closes classes
+       0 to 6 for 14 us of every 20 us and has no window for a 9,212-byte
+       class 0 frame. In both intervals each class sends a best-effort
+       and a held frame alone on an idle path, and a class 0 jumbo of each
+       kind follows while the change is pending, all at least 40 us
+       before the switch. A best-effort frame must start within 360
+       cycles of its tlast on ``s_radio`` (the unit latencies add up to
+       about 65), a held frame within 2 cycles of S, and
+       R2E_DROP_GATE_WINDOW must not move. QBV_STATUS must read 0 with
+       ENABLE alone and 0x2 while the change is pending. After the
+       switch the gate model checks traffic of every class against the
+       list.
+     - one BEFORE line per frame (delay after tlast or S), largest
+       delays, status reads while pending
    * - hop_reset
      - Two resets of A in mid-traffic, each with a frame open on
        ``m_radio``, both directions running. The cut frame joined to the

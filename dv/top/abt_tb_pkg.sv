@@ -19,4 +19,5 @@ package abt_tb_pkg;
   `include "abt_tb_tests_reserve.svh"
   `include "abt_tb_tests_moved_random.svh"
   `include "abt_tb_tests_moved.svh"
+  `include "abt_tb_tests_before_switch.svh"
 endpackage

@@ -419,6 +419,7 @@ class abt_tests;
       "egate_stall_window_end": test_egate_stall_window_end();
       "held_spaced": test_held_spaced();
       "gates_moved_random": test_gates_moved_random();
+      "gates_before_switch": test_gates_before_switch();
       "gates_moved_rewrite", "gates_moved_change", "gates_moved_late": abt_moved_run(this);
       default: abt_log::error("plusarg +test", "a known test name", name == "" ? "none" : name);
     endcase
@@ -568,6 +569,9 @@ class abt_tests;
   extern function longint spaced_gap(int shape, int len);
   extern task test_held_spaced();
   extern task test_gates_moved_random();
+  extern task before_switch_frame(abt_frame sent, int tclass, bit held, bit [63:0] s_ns, string phase,
+                                  output longint delay);
+  extern task test_gates_before_switch();
   `include "abt_tb_tests_gates.svh"
   `include "abt_tb_tests_gates2.svh"
 endclass

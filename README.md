@@ -222,3 +222,4 @@ These stand as of this version. Each is a line and a reason.
 - The gate model's check of frames chosen before a request (`judge_from_request`) takes a frame that arrived before a request as chosen before it, so it can flag a frame that was chosen after the request and rightly runs past the switch. The egate and gate tests that set it pass, and gates_moved_random leaves it off because its random traffic met such a false failure.
 - The top-level board bounds a held frame's time from commit to its first beat by MAX_HOLD plus a slot, which counts time spent behind a closed gate and a backlog of its class. gates_moved_random therefore sends no held frames.
 - The gate-level traffic run is in Verilator, so X during traffic is not checked, and the netlist is the synthesized one at the layout sizes and zero delay, not a routed one.
+- gates_before_switch fails and is listed as known. With no list in force and a first list requested (QBV_CTRL written with 0x3), egate holds back every class that the new list closes anywhere in its cycle, from the request until the new list first opens it, even with the switch 300 us away. The interface and the egate section keep every gate open until the first switch, and the guard band only asks such a frame to end before the new list closes its gate after the switch. Classes that the new list never closes, and every class with ENABLE set but no request, pass at once.
