@@ -22,4 +22,5 @@ package abt_tb_pkg;
   `include "abt_tb_tests_list_off.svh"
   `include "abt_tb_tests_small.svh"
   `include "abt_tb_tests_powerup.svh"
+  `include "abt_tb_tests_before_switch.svh"
 endpackage

@@ -422,6 +422,7 @@ class abt_tests;
       "egate_stall_window_end": test_egate_stall_window_end();
       "held_spaced": test_held_spaced();
       "gates_moved_random": test_gates_moved_random();
+      "gates_before_switch": test_gates_before_switch();
       "gates_moved_rewrite", "gates_moved_change", "gates_moved_late": abt_moved_run(this);
       "gates_list_off": test_gates_list_off();
       "small_table_range": test_small_table_range();
@@ -592,6 +593,9 @@ class abt_tests;
   extern task check_powerup_pattern();
   extern task check_no_drops(abt_block_env env);
   extern task test_powerup();
+  extern task before_switch_frame(abt_frame sent, int tclass, bit held, bit [63:0] s_ns, string phase,
+                                  output longint delay);
+  extern task test_gates_before_switch();
   `include "abt_tb_tests_gates.svh"
   `include "abt_tb_tests_gates2.svh"
 endclass
