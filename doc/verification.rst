@@ -2154,10 +2154,9 @@ like drawn rows and share the waiver limit, but they are not part of the
    * - r01
      - ``abt_egate_gcl.sv:263``
      - The gates follow the list when either the list is enabled or the
-       oper bank is valid. A list that software has turned off still
-       closes gates, and an enabled list closes them before its first
-       switch.
-     - gates_list_off, gates_before_switch
+       oper bank is valid, so a list that software has turned off still
+       closes gates once it has run.
+     - gates_list_off
    * - r02
      - ``abt_csr_table.sv:76``
      - The index check of the control register is applied to every other
@@ -2170,7 +2169,8 @@ like drawn rows and share the waiver limit, but they are not part of the
      - ``abt_bufm_free_arb.sv:116``
      - The round-robin pointer of the free arbiter is not reset and keeps
        its power-up value. From all zeros no shared free request is ever
-       granted.
+       granted, and the bufm checker's ``a_beat_no_bubble`` is the first
+       check to fail.
      - powerup_zero, powerup_seed_2
 
 Results
