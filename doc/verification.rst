@@ -1137,7 +1137,9 @@ on ``m_eth`` must start with its class's gate open and leave the wire
 ((L + 24) x 0.8 ns after its first beat, at the pace of the MAC model)
 before the gate closes, under whichever list runs at each instant. Until
 the first switch, and while ENABLE is low, every gate is open, so the
-check passes trivially in the tests without a list. The model builds each
+check passes trivially in the tests without a list. The check does not
+catch a frame that waits behind a gate that should be open.
+gates_list_off and gates_before_switch measure that delay directly. The model builds each
 list as the specification runs it: an entry of interval 0 lasts no time
 unless it is the last, the last entry and the first to reach the cycle
 time end at the cycle time, and later entries are not used.
