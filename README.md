@@ -223,3 +223,7 @@ These stand as of this version. Each is a line and a reason.
 - The top-level board bounds a held frame's time from commit to its first beat by MAX_HOLD plus a slot, which counts time spent behind a closed gate and a backlog of its class. gates_moved_random therefore sends no held frames.
 - The gate-level traffic run is in Verilator, so X during traffic is not checked, and the netlist is the synthesized one at the layout sizes and zero delay, not a routed one.
 - gates_before_switch fails and is listed as known. With no list in force and a first list requested (QBV_CTRL written with 0x3), egate holds back every class that the new list closes anywhere in its cycle, from the request until the new list first opens it, even with the switch 300 us away. The interface and the egate section keep every gate open until the first switch, and the guard band only asks such a frame to end before the new list closes its gate after the switch. Classes that the new list never closes, and every class with ENABLE set but no request, pass at once.
+- The fault r01 of `dv/mutants/reported.tsv` (the gates follow the list when either ENABLE or OPER_VALID is set) shows only once a list has run. Before the first switch the known issue above holds back the same frames with or without it, so gates_before_switch does not kill it and gates_list_off does.
+- Only small_table_range runs at the layout sizes. The other top-level tests use the full-size figures of the package (cells, the reservation sum of 1,901, the class 7 reservations of 1,404 and 1,612, the wheel turn) and run only at full size. The csr bound checker also takes its reservation-sum limit from the package, so at 512 cells it allows 1,901 cells instead of 365.
+- A flop that has lost its reset value is found only where one of the five power-up patterns of the powerup runs makes it matter. The fault r03 (the free arbiter's round-robin pointer without its reset value) is killed from all zeros and from seed 2, and passes from all ones and from seeds 3 and 4.
+- `make mutants` does not run a row's tests on the unchanged tree first, so a test that failed without any fault would kill every row that names it. CI runs `make test` before `make mutants`, which fails on such a test.
