@@ -166,7 +166,7 @@ they set one.
 | Sync correctionField against the model, decoded by tshark | 212 Syncs across the hop and 216 on one block, all exact | exact | `make test` (hop_gptp, gptp) |
 | Buffer rate, 65-byte frames in and out at once | 1.000 beat a cycle each way | one beat a cycle | `make test` (bufm_rate) |
 | Parse rate, back-to-back minimum frames | one frame every 8.00 cycles (Ethernet), 10.00 (radio) | 8 and 10 | `make test` (parse_eth_rate, parse_radio_rate) |
-| Line and branch coverage of `rtl/` (201 tests, 16 exclusions with reasons) | 99.8% of lines (3,419 of 3,425), 99.2% of branches (1,474 of 1,486); every unit at least 99.5% of lines and 97.8% of branches | 90% each | `make coverage` |
+| Line and branch coverage of `rtl/` (209 tests, among them the known-failing gates_before_switch, 16 exclusions with reasons) | 99.8% of lines (3,419 of 3,425), 99.3% of branches (1,475 of 1,486); every unit at least 99.5% of lines and 97.8% of branches | 90% each | `make coverage` |
 | Test-plan cover points and checker cover properties (same run) | 76 of 76 and 6 of 6 hit | all | `make coverage` |
 | Full-size synthesis, ASAP7, slow corner, 2.778 ns, before placement | 447,797 cells, 56 macros, worst slack +981.0 ps, TNS 0, on `2569fa5`, before bufm and egate were cut down (see the unit rows), and not run since | 360 MHz | `make synth` |
 | abt_egate alone, gate list in RAM with the two-level lookup | 55,050 cells, 6 macros, worst slack +780.1 ps, TNS 0, on `319c5bf` | 360 MHz | `bash syn/run_synth.sh abt_egate` |
@@ -188,6 +188,7 @@ they set one.
 | Gate level, reset from X (netlist in Icarus): control outputs known from the third reset cycle, ingress and APB held | 824 checks passed, 56 cycles, on `319c5bf` | every control output known | `make gates` |
 | Gate level, one-block test with traffic both ways (netlist in Verilator) | 43 checks passed, 2,892 cycles, the same as the RTL, on `319c5bf` | passes one top-level test | `make gates` |
 | Mutants of the table | 27 killed, 6 proved equivalent with eqy, 0 waived, of 33 rows | 30 killed, at most 2 waived | `make mutants` |
+| Reported faults (`dv/mutants/reported.tsv`), each caught at the ports of abt_top | 3 of 3 killed | each killed | `make mutants` |
 
 
 ## Known issues
