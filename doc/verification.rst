@@ -630,22 +630,24 @@ Tests
      - as gates_moved_rewrite, switches taken back by a write in each
        clock after the first at W
    * - gates_list_off
-     - A list keeps classes 1 to 6 closed for 90 us of every 100 us. Once
-       it has run, QBV_CTRL is written with ENABLE 0 while three frames
-       wait behind the closed gates, and they must leave within 1 us of
-       the write, one after another. Frames of the closed classes (60 to
-       9,212 bytes) then arrive on an idle path while the stopped list
-       would keep them closed for 10 us or more, usually over 40 us. Each
-       must start within 1 us of its last beat on ``s_radio``, which
-       covers the 200 cycles to egate that the order check allows, the
-       verdict and the fetch. Held frames due in that closed time must
-       start within 2 cycles of S. With ENABLE low QBV_STATUS must read
-       OPER_VALID 1, CHANGE_PENDING 0 and OPER_BANK 1. ENABLE 1 alone
-       must bring the list back at its running phase, and a CHANGE
-       written with ENABLE 1 after another stop must keep that list in
-       force until the switch. A frame sent into a closed gate then must
-       start within 160 ns of the opening it waits for, and 100 frames
-       follow under the new list.
+     - A list keeps classes 1 to 6 closed for 90 us of every 100 us.
+       Once it has run, QBV_CTRL is written with ENABLE 0 while three
+       frames wait behind the closed gates. They must leave one after
+       another, each within 1 us after the write plus the wire time of
+       the frames that left ahead of it, and none earlier. Frames of the
+       closed classes (60 to 9,212 bytes) then arrive on an idle path
+       while the list, still running with ENABLE low, would keep them
+       closed for 10 us or more, usually over 40 us. Each must start
+       within 1 us of its last beat on ``s_radio``, which covers the 200
+       cycles to egate that the order check allows, the verdict and the
+       fetch. Held frames due in that closed time must start within 2
+       cycles of S. With ENABLE low QBV_STATUS must read OPER_VALID 1,
+       CHANGE_PENDING 0 and OPER_BANK 1. ENABLE 1 alone must bring the
+       list back at its running phase, and a CHANGE written with ENABLE
+       1 after another stop must keep that list in force until the
+       switch. A frame sent into a closed gate then must start within
+       160 ns of the opening it waits for, and 100 frames follow under
+       the new list.
      - one LISTOFF line per measured frame, longest delay with ENABLE
        low, least closed time ahead of such a frame
    * - gates_before_switch

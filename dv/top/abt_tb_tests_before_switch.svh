@@ -7,8 +7,7 @@ localparam longint BeforeSwitchBoundCycles = 360;
 localparam longint BeforeSwitchWaitNs = 20_000;
 localparam longint BeforeSwitchMarginNs = 40_000;
 
-// Sends one frame on an idle path and waits for it on m_eth. A best-effort frame is timed from
-// its last beat on s_radio, a held one from S. Returns the delay in cycles, or -1 if unseen.
+// One frame alone on the path
 task abt_tests::before_switch_frame(abt_frame sent, int tclass, bit held, bit [63:0] s_ns, string phase,
                                     output longint delay);
   abt_block_env env;
@@ -55,14 +54,10 @@ task abt_tests::before_switch_frame(abt_frame sent, int tclass, bit held, bit [6
   $display("BEFORE %s: %s class %0d, %0d bytes, first beat %0d cycles after %s", phase, held ? "held" : "best effort",
            tclass, sent.len() - 16, delay, held ? "S" : "tlast");
 
-  // leave the wire free for the next one
+  // wire idle again
   cycles(200);
 endtask
 
-// Every class must pass at once while OPER_VALID is 0: first with ENABLE set and no request,
-// then between the CHANGE write of a first list and its switch about 300 us later. The list
-// closes classes 0 to 6 for 14 us of every 20 us, and a class 0 jumbo that no window of it
-// holds must still leave. After the switch the gate model checks every frame against the list.
 task abt_tests::test_gates_before_switch();
   abt_block_env env;
   bit [31:0] status;
@@ -128,7 +123,7 @@ task abt_tests::test_gates_before_switch();
     end
   end
 
-  // the first list, requested well ahead of its base
+  // first list, 300 us ahead
   w_ns = (local_ns() + 300_000) / 1_000 * 1_000;
   qbv_program('{8'h80, 8'hFF}, '{32'd14_000, 32'd6_000}, 20_000, w_ns);
   env.apb.read(RegQbvStatus, status);
@@ -137,8 +132,7 @@ task abt_tests::test_gates_before_switch();
   abt_log::check(env.gates.switch_lo == at_ns(w_ns) && env.gates.switch_hi == at_ns(w_ns), "model switch instant",
                  abt_time_str(at_ns(w_ns)), abt_time_str(env.gates.switch_lo));
 
-  // Each class alone on the path, best effort then held, and last a class 0 jumbo of each
-  // kind that the new list has no window for. Frames go only while the switch is 40 us away.
+  // every class, then the jumbos
   for (round = 0; round < 2; round++) begin
     for (i = 7; i > 0; i--) begin
       k = rng.below(i + 1);
@@ -170,7 +164,7 @@ task abt_tests::test_gates_before_switch();
       continue;
     end
     if (plan_held[i]) begin
-      // at least 2 us in hold after the last beat, so that the release target applies
+      // The release target needs S at least 2 us after the last beat.
       s_ns = local_ns() + 4_000 + 64'((plan_len[i] + 40) * 4 / 5);
       before_switch_frame(held_frame_at(tclass, plan_len[i], at_ns(s_ns)), tclass, 1, s_ns, phase, delay);
       if (delay > worst_held) worst_held = delay;
@@ -194,7 +188,7 @@ task abt_tests::test_gates_before_switch();
   abt_log::check(status[2:0] == 3'b101, "QBV_STATUS after the first switch", "OPER_VALID 1 CHANGE_PENDING 0 OPER_BANK 1",
                  $sformatf("0x%x", status));
 
-  // traffic of every class under the list
+  // traffic under the list
   checked_before = env.gates.checked;
   for (i = 0; i < frames; i++) begin
     pace_radio();

@@ -1,19 +1,20 @@
 // Gate list turned off after it has run, and turned on again
 
-// From the last beat on s_radio to the first on m_eth on an idle path: 200 cycles to egate
-// (the allowance of the order check), the 4-clock verdict and about 17 clocks of fetch come
-// to about 620 ns, which we round up. A frame kept by a gate waits tens of microseconds.
+// The bound covers the path from the last beat on s_radio to the first on m_eth, which is
+// the 200 cycles to egate that the order check allows, the 4-clock verdict and about 17
+// clocks of fetch (about 620 ns). What tells an open gate from a closed one is the closed
+// time ahead of each frame (ListOffClosedNs, checked on every frame sent with ENABLE low).
+// Any bound well under those 10 us would do as well.
 localparam longint ListOffBoundNs = 1_000;
 
-// A frame that waits at its queue head starts within the drop slack and the start
-// allowance of the opening of its gate
+// Start slack after an opening
 localparam longint ListOffOpeningNs = DropSlackNs + GuardAllowanceNs;
 
-// Closed time of the first list still ahead of each frame sent with ENABLE low
+// Least closed time ahead
 localparam longint ListOffClosedNs = 10_000;
 
 class abt_list_off_run;
-  abt_tests t;
+  abt_tests tests;
   abt_block_env env;
   mailbox #(abt_frame) arrivals;
   mailbox #(abt_frame) departures;
@@ -26,9 +27,9 @@ class abt_list_off_run;
   longint least_closed_ns;
   longint longest_prompt_ns;
 
-  function new(abt_tests t);
-    this.t = t;
-    env = t.envs[0];
+  function new(abt_tests tests);
+    this.tests = tests;
+    env = tests.envs[0];
     arrivals = env.radio_in_monitor.subscribe();
     departures = env.eth_out_monitor.subscribe();
     least_closed_ns = 64'sh7FFF_FFFF_FFFF_FFFF;
@@ -43,28 +44,28 @@ class abt_list_off_run;
       if (!f.abort && abt_get_tag(f.data, f.len(), uid)) sent[uid] = f;
   endfunction
 
-  // The next instant, in ns of local time, that lies position ns into a cycle of the grid
+  // Next grid position
   function bit [63:0] next_at(bit [63:0] grid, longint unsigned cycle, longint unsigned position);
     bit [63:0] now_ns;
     bit [63:0] at;
-    now_ns = t.local_ns();
+    now_ns = tests.local_ns();
     at = grid + (now_ns - grid) / cycle * cycle + position;
     if (at < now_ns + 100) at += cycle;
     return at;
   endfunction
 
   task wait_until(bit [63:0] at);
-    if (at > t.local_ns() + 100) t.wait_ns(at - t.local_ns() - 50);
-    while (t.local_ns() < at) t.cycles(1);
+    if (at > tests.local_ns() + 100) tests.wait_ns(at - tests.local_ns() - 50);
+    while (tests.local_ns() < at) tests.cycles(1);
   endtask
 
-  // Waits for the frame on m_eth and then for its wire time, so the next frame meets an idle port
+  // We also wait out the wire time of the frame to give the next one an idle port
   task await(abt_frame f, string what, output bit seen);
     bit [63:0] limit;
-    limit = t.local_ns() + 250_000;
+    limit = tests.local_ns() + 250_000;
     collect();
-    while (!(sent.exists(f.uid) && last_in.exists(f.uid)) && t.local_ns() < limit) begin
-      t.cycles(16);
+    while (!(sent.exists(f.uid) && last_in.exists(f.uid)) && tests.local_ns() < limit) begin
+      tests.cycles(16);
       collect();
     end
     seen = sent.exists(f.uid) && last_in.exists(f.uid);
@@ -72,14 +73,14 @@ class abt_list_off_run;
     if (seen) wait_until(64'((sent[f.uid].first_local + abt_wire_time(sent[f.uid].len())) >> 16) + 1);
   endtask
 
-  // How long the first list would still keep the gate of class c closed after at
+  // Closed time left, first list
   function longint closed_left_ns(int c, abt_tb_time_t at);
     abt_tb_time_t opens;
     opens = first_list.next_change(c, at, 1, at + abt_ns(1_000_000));
     return abt_time_diff_ns(opens, at);
   endfunction
 
-  // Sent while no gate holds it back: the first beat follows the last beat in within the bound
+  // Prompt start after arrival
   task expect_prompt(abt_frame f, int c, bit list_off, string what);
     bit seen;
     longint delay_ns;
@@ -103,8 +104,8 @@ class abt_list_off_run;
     if (closed_ns < least_closed_ns) least_closed_ns = closed_ns;
   endtask
 
-  // Sent while its gate is closed: the first beat follows the next opening of the gate in
-  // the given list, counted from ready (the last beat in, or S) and not before from
+  // Start at the next opening in list. The opening is searched from the latest of the last
+  // beat in, ready (S of a held frame) and from.
   task expect_opening(abt_frame f, int c, abt_gate_list list, abt_tb_time_t from, abt_tb_time_t ready, string what);
     bit seen;
     abt_tb_time_t opens;
@@ -125,7 +126,7 @@ class abt_list_off_run;
     opening_checked++;
   endtask
 
-  // A held frame on an idle port with an open gate starts within 2 cycles of S
+  // Held frame release at S
   task expect_release(abt_frame f, int c, abt_tb_time_t s_local, string what);
     bit seen;
     longint late;
@@ -146,8 +147,8 @@ class abt_list_off_run;
     release_checked++;
   endtask
 
-  // Frames queued behind closed gates when ENABLE falls leave at once, one after another.
-  // Each may wait for the wire time of the queued frames that left ahead of it.
+  // Queued frames leave one after another once ENABLE falls. Each is timed from the write
+  // plus the wire time of the queued frames that left ahead of it.
   task expect_drained(abt_frame queued[$], abt_tb_time_t off_at, string what);
     abt_frame out;
     abt_tb_time_t ready;
@@ -163,24 +164,21 @@ class abt_list_off_run;
       for (j = 0; j < queued.size(); j++)
         if (j != i && sent.exists(queued[j].uid) && sent[queued[j].uid].first_cycle < out.first_cycle)
           ready += abt_wire_time(sent[queued[j].uid].len());
-      delay_ns = abt_time_diff_ns(out.first_local, ready);
+
+      // Rounded to the nearest ns. The wire times are rounded up and local time is truncated,
+      // which can put a start that is exactly on time a few units of 2^-16 ns before ready.
+      delay_ns = abt_time_diff_ns(out.first_local + (abt_ns(1) >> 1), ready);
       $display("LISTOFF %s: uid %0d, %0d bytes, first beat %0d ns after ENABLE fell and the frames ahead left the wire",
                what, queued[i].uid, out.len(), delay_ns);
-      abt_log::check(delay_ns <= ListOffBoundNs, $sformatf("%s: uid %0d, %0d bytes, first beat on m_eth", what,
-                                                           queued[i].uid, out.len()),
-                     $sformatf("within %0d ns of the write plus the wire time of the frames ahead", ListOffBoundNs),
+      abt_log::check(delay_ns >= 0 && delay_ns <= ListOffBoundNs,
+                     $sformatf("%s: uid %0d, %0d bytes, first beat on m_eth", what, queued[i].uid, out.len()),
+                     $sformatf("within %0d ns after the write plus the wire time of the frames ahead", ListOffBoundNs),
                      $sformatf("%0d ns after it", delay_ns));
       prompt_checked++;
     end
   endtask
 endclass
 
-// A list keeps classes 1 to 6 closed for 90 us of every 100 us. Once it has run, QBV_CTRL
-// is written with ENABLE 0 and every gate must open: frames queued behind the list leave
-// at once, and frames and held frames of the closed classes sent while the first list
-// would keep them closed for tens of microseconds leave within the bound, or within
-// 2 cycles of S. ENABLE 1 alone brings the running list back, and a CHANGE written with
-// ENABLE 1 after another stop brings the first list back until a new list switches in.
 task abt_tests::test_gates_list_off();
   abt_block_env env;
   abt_list_off_run run;
@@ -205,7 +203,7 @@ task abt_tests::test_gates_list_off();
   add_streams(1, 1, 1, 5);
   prime_ports();
 
-  // the list: every gate for 10 us, then classes 0 and 7 only for 90 us
+  // first list
   base = (local_ns() / 100_000 + 2) * 100_000;
   qbv_program('{8'hFF, 8'h81}, '{32'd10_000, 32'd90_000}, 100_000, base);
   wait_gate_switch();
@@ -228,7 +226,7 @@ task abt_tests::test_gates_list_off();
   send_radio(f);
   run.expect_opening(f, 2, run.first_list, 0, s_local, "held class 2, list in force");
 
-  // frames queued behind the closed gates when ENABLE falls
+  // queued when ENABLE falls
   run.wait_until(run.next_at(base, 100_000, 12_000));
   queued = {};
   queued.push_back(radio_best_effort(1, rng.range(60, 1514)));
@@ -245,7 +243,7 @@ task abt_tests::test_gates_list_off();
   off_at = now_local();
   run.expect_drained(queued, off_at, "queued when ENABLE fell");
 
-  // list off: closed classes while the first list would keep them closed
+  // closed classes with ENABLE low
   env.apb.read(RegQbvStatus, status);
   abt_log::check(status[2:0] == 3'b101, "QBV_STATUS with ENABLE low after one switch",
                  "OPER_VALID 1, CHANGE_PENDING 0, OPER_BANK 1", $sformatf("0x%x", status));
@@ -271,7 +269,7 @@ task abt_tests::test_gates_list_off();
   abt_log::check(status[2:0] == 3'b101, "QBV_STATUS with ENABLE low after frames",
                  "OPER_VALID 1, CHANGE_PENDING 0, OPER_BANK 1", $sformatf("0x%x", status));
 
-  // ENABLE alone: the list has kept running and is in force again at once
+  // ENABLE set again
   run.wait_until(run.next_at(base, 100_000, 20_000));
   env.apb.write(RegQbvCtrl, 1);
   run.wait_until(run.next_at(base, 100_000, 22_000));
@@ -283,7 +281,7 @@ task abt_tests::test_gates_list_off();
   send_radio(f);
   run.expect_opening(f, 4, run.first_list, 0, 0, "class 4, ENABLE set again");
 
-  // off once more, then CHANGE with ENABLE: the first list until the switch, the new one after it
+  // ENABLE low again
   run.wait_until(run.next_at(base, 100_000, 20_000));
   env.apb.write(RegQbvCtrl, 0);
   run.wait_until(run.next_at(base, 100_000, 25_000));
@@ -291,10 +289,13 @@ task abt_tests::test_gates_list_off();
   send_radio(f);
   run.expect_prompt(f, 5, 1, "list off again");
 
-  // class 6 stays closed in the first list from here to the switch 30 us on
+  // CHANGE with ENABLE set
   run.wait_until(run.next_at(base, 100_000, 30_000));
   fresh_base = local_ns() + 30_000;
   qbv_program('{8'h0F, 8'hF0}, '{32'd8_000, 32'd32_000}, 40_000, fresh_base);
+
+  // We send class 6 because the first list keeps it closed from here to the switch 30 us on,
+  // and the frame must wait for an opening in the new list.
   f = radio_best_effort(6, rng.range(60, 1514));
   send_radio(f);
   wait_gate_switch();
@@ -309,7 +310,7 @@ task abt_tests::test_gates_list_off();
   abt_log::check(status[2:0] == 3'b100, "QBV_STATUS after the second switch", "OPER_VALID 1, CHANGE_PENDING 0, OPER_BANK 0",
                  $sformatf("0x%x", status));
 
-  // traffic under the new list, every frame checked by the gate model
+  // traffic under the new list
   for (i = 0; i < frames; i++) begin
     pace_radio();
     if (rng.below(4) == 0) send_radio(radio_for_stream(int'(rng.below(2)), rng.range(60, 1514), 20_000 + rng.below(40_000)));

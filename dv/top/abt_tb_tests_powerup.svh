@@ -1,8 +1,8 @@
 // Top-level traffic from a chosen power-up pattern
 
 // tests.list sets the pattern with +verilator+rand+reset+ and +verilator+seed+ after the
-// runner's own, and Verilator keeps the last of each. +powerup= names the pattern the list
-// asked for, so that a runner which drops or reorders those arguments fails the test.
+// runner's own, and Verilator keeps the last of each. +powerup= names the pattern that the
+// list asked for. A runner that drops or reorders those arguments then fails here.
 task abt_tests::check_powerup_pattern();
   string pattern;
   bit [31:0] probe;
@@ -18,7 +18,7 @@ task abt_tests::check_powerup_pattern();
   endcase
 endtask
 
-// Every drop counter must read 0, except the start-up discard of the one priming frame per port
+// Only the priming frames dropped
 task abt_tests::check_no_drops(abt_block_env env);
   bit [31:0] value;
   int expected;
@@ -36,7 +36,7 @@ task abt_tests::check_no_drops(abt_block_env env);
   end
 endtask
 
-// Both buffers cycled several times over at line rate, with no frame lost and every cell returned
+// Buffers cycled at line rate
 task abt_tests::test_powerup();
   abt_block_env env;
   int unsigned eth_frames;
@@ -46,8 +46,8 @@ task abt_tests::test_powerup();
   env = envs[0];
   check_powerup_pattern();
 
-  // Each m_radio frame is 16 bytes longer than it was on s_eth, so a modem at line rate
-  // would build a backlog. This one takes a beat in every cycle.
+  // The modem takes a beat in every cycle. At line rate it would fall behind, because each
+  // m_radio frame is 16 bytes longer than it was on s_eth.
   env.radio_sink.rate_mbps = 0;
   bring_up();
   add_streams(2, 0, 1, 7);
@@ -55,7 +55,7 @@ task abt_tests::test_powerup();
   prime_ports();
   env.check_free_cells("before traffic");
 
-  // Mostly 1,500-byte frames
+  // mostly 1,500-byte frames
   eth_frames = 0;
   radio_frames = 0;
   eth_cells = 0;
@@ -74,8 +74,8 @@ task abt_tests::test_powerup();
     eth_frames++;
     eth_cells += abt_cells_of(f.len());
 
-    // Held frames are due 10 us after they are made, so the wheel hands them out at the
-    // pace they arrived and m_eth never falls behind
+    // Held frames are due 10 us after they are made. The wheel releases them at the pace
+    // they arrived, which m_eth can follow.
     stream = rng.below(5);
     len = i % 8 == 3 ? rng.range(60, 127) : 1500;
     f = radio_for_stream(stream == 4 ? -1 : stream, len, 10_000);
@@ -88,13 +88,13 @@ task abt_tests::test_powerup();
   final_checks();
   check_no_drops(env);
 
-  // Nothing lost and the buffers cycled
+  // nothing lost, buffers cycled
   abt_log::check(env.e2r.counts.sent == eth_frames, "frames on m_radio", $sformatf("%0d", eth_frames),
                  $sformatf("%0d", env.e2r.counts.sent));
   abt_log::check(env.r2e.counts.sent == radio_frames, "frames on m_eth", $sformatf("%0d", radio_frames),
                  $sformatf("%0d", env.r2e.counts.sent));
   abt_log::figure("e2r_cells", $sformatf("%0d", eth_cells));
   abt_log::figure("r2e_cells", $sformatf("%0d", radio_cells));
-  abt_log::check(eth_cells >= 4 * Cells && radio_cells >= 4 * Cells, "cells passed through each buffer",
-                 $sformatf("at least %0d", 4 * Cells), $sformatf("%0d and %0d", eth_cells, radio_cells));
+  abt_log::check(eth_cells >= 4 * env.cfg.cells && radio_cells >= 4 * env.cfg.cells, "cells passed through each buffer",
+                 $sformatf("at least %0d", 4 * env.cfg.cells), $sformatf("%0d and %0d", eth_cells, radio_cells));
 endtask

@@ -1,6 +1,6 @@
 // Top-level tests of the build with fewer streams (abt_tb_small.f)
 
-// One APB access whose pslverr must be as the register map says
+// APB access with pslverr check
 task abt_tests::table_access(bit write, bit [11:0] addr, bit [31:0] wdata, bit refuse, string what,
                              output bit [31:0] rdata);
   bit err;
@@ -10,8 +10,7 @@ task abt_tests::table_access(bit write, bit [11:0] addr, bit [31:0] wdata, bit r
   table_accesses++;
 endtask
 
-// Staging words of any value, then TABLE_CTRL with WRITE and an INDEX inside the table. The
-// model takes the entry with the fields the register map gives each word.
+// Entry write, model updated
 task abt_tests::table_entry_write(bit radio, bit [31:0] ctrl, bit [31:0] da_lo, bit [31:0] da_hi, bit [31:0] attr);
   bit [11:0] base;
   bit [31:0] unused;
@@ -32,8 +31,8 @@ task abt_tests::table_entry_write(bit radio, bit [31:0] ctrl, bit [31:0] da_lo, 
   table_index[radio] = ctrl[7:0];
 endtask
 
-// The read registers show the selected entry as the model holds it. Each table keeps only the
-// fields its side uses, so the Ethernet one reads HOLD as 0 and the radio one DA, VLAN and VID.
+// Read-back of the selected entry. Each table keeps only the fields that its side uses. The
+// Ethernet table reads HOLD as 0, and the radio table reads DA, VLAN and VID as 0.
 task abt_tests::check_readback(bit radio, string when);
   bit [11:0] base;
   bit [31:0] rdata;
@@ -80,9 +79,6 @@ task abt_tests::check_table(bit radio, string when);
   end
 endtask
 
-// Stream-table INDEX range in a build of 16 streams. TABLE_CTRL writes past the table are
-// refused with or without WRITE, and staging words of any value are taken, including words
-// whose low byte reads as an index past the table. Traffic then finds each written entry.
 task abt_tests::test_small_table_range();
   abt_block_env env;
   int unsigned streams;
@@ -107,7 +103,7 @@ task abt_tests::test_small_table_range();
   bring_up();
   prime_ports();
 
-  // Staging registers take every value
+  // staging registers take anything
   staging_regs = '{TableDaLo, TableDaHi, TableAttr};
   staging_masks = '{32'hFFFF_FFFF, 32'h0000_FFFF, 32'h8107_1FFF};
   staging_words = '{32'hFFFF_FFFF, 32'h0000_001F, 32'h0000_0010, 32'h0000_00FF, 32'h0000_0100, 32'h8000_0010,
@@ -123,7 +119,7 @@ task abt_tests::test_small_table_range();
       end
     end
 
-    // The read registers are read-only
+    // read registers are read-only
     for (int word = 0; word < 3; word++) begin
       table_access(1, TableBases[radio] + TableReadDaLo + 12'(4 * word), 32'h0000_0005, 1, "write to a read register",
                    rdata);
@@ -151,9 +147,9 @@ task abt_tests::test_small_table_range();
   end
   for (int radio = 0; radio < 2; radio++) check_table(radio, "after the fill");
 
-  // INDEX past the table, with and without WRITE, some with reserved bits set. Each comes after
-  // an accepted select of entry 0 or 15 and staging words that no entry holds, so a refused write
-  // that moved INDEX or wrote an entry shows in TABLE_CTRL, the read-back or the sweep.
+  // INDEX past the table. Each refused write follows an accepted select of entry 0 or 15 and
+  // staging words that no entry holds. A refused write that still moved INDEX or wrote an
+  // entry then shows in TABLE_CTRL, the read-back or the sweep.
   past_table = '{16, 17, 31, 32, 64, 128, 200, 254, 255, rng.range(18, 253), rng.range(18, 253)};
   refused_planned = 2 * (2 * past_table.size() + 2);
   refused_done = 0;
@@ -178,7 +174,7 @@ task abt_tests::test_small_table_range();
       end
     end
 
-    // Reserved bits take no part in the range check
+    // range check ignores reserved bits
     select_entry(radio, 32'h7FFF_FF10, 1, "INDEX 16 with reserved bits");
     refused_done++;
     select_entry(radio, 32'h0000_0110, 1, "INDEX 16 with bit 8");
@@ -190,7 +186,7 @@ task abt_tests::test_small_table_range();
   abt_log::check(refused_done == refused_planned, "refused TABLE_CTRL writes made", $sformatf("%0d", refused_planned),
                  $sformatf("%0d", refused_done));
 
-  // Traffic to the written entries, with the last staging words still in place
+  // traffic to the written entries
   table_priority_eth(poison_da);
   table_priority_radio();
   send_radio(radio_for_stream(15, 100, 20_000));
@@ -202,9 +198,9 @@ task abt_tests::test_small_table_range();
   abt_log::figure("entries_compared", $sformatf("%0d", entries_compared));
 endtask
 
-// Ethernet frames queued behind a stopped modem: class 0 misses first, then frames to entries 0,
-// 15 and 7 and near misses. Once the modem runs, frames after the four that may have been
-// selected early must leave by class, and every trailer must carry the stream of the entry.
+// Ethernet frames queued behind a stopped modem must leave by class and carry the stream of
+// their entry. The first four out may have been chosen before the rest arrived, and we leave
+// them out of the order check.
 task abt_tests::table_priority_eth(bit [47:0] poison_da);
   abt_block_env env;
   mailbox #(abt_frame) sent;
@@ -222,7 +218,7 @@ task abt_tests::table_priority_eth(bit [47:0] poison_da);
   sent = env.radio_out_monitor.subscribe();
   env.radio_sink.enabled = 0;
 
-  // Class 0 misses
+  // class 0 misses
   for (int i = 0; i < 8; i++) begin
     spec = traffic.best_effort_spec(rng.range(60, 120));
     spec.vlan = 0;
@@ -232,7 +228,7 @@ task abt_tests::table_priority_eth(bit [47:0] poison_da);
     send_eth(f);
   end
 
-  // Frames to the entries
+  // frames to the entries
   entries = '{0, 15, 7};
   foreach (entries[i]) begin
     abt_stream_entry_t entry;
@@ -248,7 +244,8 @@ task abt_tests::table_priority_eth(bit [47:0] poison_da);
     send_eth(f);
   end
 
-  // Near misses: another VID, a tag where the entry has none, the staging words of a refused write
+  // Near misses carry another VID, a tag where entry 15 has none, or the DA staged for a
+  // refused write.
   for (int i = 0; i < 3; i++) begin
     spec = traffic.best_effort_spec(rng.range(60, 120));
     spec.pcp = 0;
@@ -271,17 +268,17 @@ task abt_tests::table_priority_eth(bit [47:0] poison_da);
   last_class = 7;
   for (int waited = 0; order < total && waited < 100_000; waited++) begin
     int unsigned uid;
-    abt_trailer t;
+    abt_trailer trailer;
     if (!sent.try_get(f)) begin
       cycles(1);
       continue;
     end
     if (f.len() < 24 || !abt_get_tag(f.data, f.len() - 16, uid) || !class_of.exists(uid)) continue;
     order++;
-    t = new();
-    void'(t.parse(f.data));
-    abt_log::check(t.stream == stream_of[uid], $sformatf("m_radio uid %0d trailer stream", uid),
-                   $sformatf("%03x", stream_of[uid]), $sformatf("%03x", t.stream));
+    trailer = new();
+    void'(trailer.parse(f.data));
+    abt_log::check(trailer.stream == stream_of[uid], $sformatf("m_radio uid %0d trailer stream", uid),
+                   $sformatf("%03x", stream_of[uid]), $sformatf("%03x", trailer.stream));
     if (stream_of[uid] != StreamNone) matched++;
     if (order <= 4) continue;
     abt_log::check(int'(class_of[uid]) <= last_class,
@@ -294,8 +291,7 @@ task abt_tests::table_priority_eth(bit [47:0] poison_da);
   abt_log::check(matched == 3, "m_radio frames of table entries", "3", $sformatf("%0d", matched));
 endtask
 
-// The same toward Ethernet with a stopped MAC. Entries 0 and 7 are not held, and frames of
-// entry 9 (written without VALID) and of indices past the table are dropped as unknown.
+// Same order toward Ethernet
 task abt_tests::table_priority_radio();
   abt_block_env env;
   mailbox #(abt_frame) sent;
@@ -311,6 +307,7 @@ task abt_tests::table_priority_radio();
   sent = env.eth_out_monitor.subscribe();
   env.eth_sink.enabled = 0;
 
+  // class 0 misses
   for (int i = 0; i < 8; i++) begin
     spec = traffic.best_effort_spec(rng.range(60, 120));
     spec.vlan = 0;
@@ -318,6 +315,8 @@ task abt_tests::table_priority_radio();
     class_of[f.uid] = env.cfg.r2e_default_class;
     send_radio(traffic.radio_frame(f, now_local(), 0, StreamNone));
   end
+
+  // entries 0 and 7, not held
   for (int i = 0; i < 4; i++) begin
     int index;
     index = i < 2 ? 0 : 7;
@@ -325,6 +324,8 @@ task abt_tests::table_priority_radio();
     class_of[f.uid] = env.cfg.radio_table[index].tclass;
     send_radio(f);
   end
+
+  // unknown streams, entry 9 invalid
   unknown = '{9, 16, 17, 200, 255};
   foreach (unknown[i]) send_radio(radio_for_stream(unknown[i], rng.range(60, 120), 0));
   total = class_of.num();
@@ -343,6 +344,10 @@ task abt_tests::table_priority_radio();
     end
     if (f.abort || !abt_get_tag(f.data, f.len(), uid) || !class_of.exists(uid)) continue;
     order++;
+
+    // Class order from the third frame out. The first frame out was chosen before the higher
+    // classes arrived, and we also leave out the one that egate commits ahead of it, as the
+    // egress priority test does.
     if (order <= 2) continue;
     abt_log::check(int'(class_of[uid]) <= last_class,
                    $sformatf("class of m_eth frame %0d after the MAC restarted", order),
