@@ -106,11 +106,11 @@ make lint elab test coverage formal mutants
 CI runs these six targets in this order. `make test` runs the tests on
 coverage builds, and `make coverage` reads their data instead of running
 them again. `JOBS=N` limits the simulations run at once (default: the CPU
-count). The last run of `.ci/run`, in a fresh clone of `3e51cb0` with an
-empty HOME on 8 cores, took 24 minutes and ended with 249 passed,
-0 failed: the install step, lint, elab, 201 tests (none listed as known),
-the 4 coverage checks, 8 proof tasks and the 33 mutant rows. The commits
-after it change only documents.
+count). The last run of `.ci/run`, in a fresh clone of `62e947e` with an
+empty HOME on 8 cores, took 24 minutes and ended with 259 passed,
+0 failed: the install step, lint, elab, 208 tests and gates_before_switch
+listed as known, the 4 coverage checks, 8 proof tasks, the 33 mutant rows
+and the 3 reported rows. The commits after it change only documents.
 
 | Target | What it does |
 |---|---|
