@@ -397,8 +397,13 @@ module abt_egate_gcl
     end
   end
 
+  // Close times hold once the engine has found the running entry, from a
+  // switch until it does, and whenever no list is in force. With no list in
+  // force they do not come from the engine at all: every class is open for
+  // ever under the running list, and while a change is pending and near its
+  // close is W + r of the new list alone.
   assign engine_settled                      = !catching && (catching_d_q == '0);
-  assign gcl_settled                         = engine_settled || opening;
+  assign gcl_settled                         = engine_settled || opening || !active;
   assign gcl_gates                           = run_gates;
   assign gcl_close_rel                       = close_out_q;
   assign gcl_close_never                     = never_out_q;
