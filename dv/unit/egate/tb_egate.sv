@@ -2812,6 +2812,187 @@ module tb_egate;
     end
   endtask
 
+  // First list requested with ENABLE set and no list in force. Every gate
+  // stays open until the switch, so only a frame that would run past W is
+  // judged against the new list. The new list opens class 7 alone for the
+  // first 14 us of its 20 us cycle and every class for the last 6 us. A
+  // first request puts W 300 us ahead, and a second one replaces it with W
+  // 20 us ahead.
+  localparam int PromptClocks = 12;
+
+  gate_model_c no_list;
+  gate_model_c first_list;
+
+  task automatic await_frame(frame_c f, longint limit_cycles);
+    longint start = cyc;
+    while (!f.done && cyc < start + limit_cycles) @(posedge clk);
+  endtask
+
+  // A frame from seq must be requested within PromptClocks of its push and
+  // a held frame must start within 2 clocks of S
+  task automatic expect_prompt(string what, frame_c f, longint push_cyc, longint w);
+    await_frame(f, 4000);
+    if (!f.done) begin
+      $display("ERROR: %s: class %0d frame of %0d bytes expected sent at once seen pending %0d ns before W",
+               what, f.desc.tclass, f.bytes.size(), w - longint'(local_time.ns));
+      errors++;
+      return;
+    end
+    check_across(f, no_list, first_list, w, what);
+    if (f.gated) begin
+      $display("%s: held class %0d frame started %0d clocks after S", what, f.desc.tclass,
+               f.start_cyc - f.due_cyc);
+      if (f.start_cyc - f.due_cyc > 2) begin
+        $display("ERROR: %s: held class %0d frame start expected within 2 clocks of S seen %0d",
+                 what, f.desc.tclass, f.start_cyc - f.due_cyc);
+        errors++;
+      end
+    end else begin
+      $display("%s: class %0d frame requested %0d clocks after its push", what, f.desc.tclass,
+               f.raise_cyc - push_cyc);
+      if (f.raise_cyc - push_cyc > PromptClocks) begin
+        $display("ERROR: %s: class %0d frame request expected within %0d clocks of its push seen %0d",
+                 what, f.desc.tclass, PromptClocks, f.raise_cyc - push_cyc);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic push_prompt(string what, int len, int tclass, longint w);
+    frame_c f = make_frame(len, tclass, 0, 0);
+    longint push_cyc = cyc;
+    send_seq(f);
+    expect_prompt(what, f, push_cyc, w);
+  endtask
+
+  task automatic hold_prompt(string what, int len, int tclass, longint s_ns, longint w);
+    frame_c f = make_frame(len, tclass, 0, 0);
+    send_hold(f, s_ns, 200);
+    expect_prompt(what, f, cyc, w);
+  endtask
+
+  task automatic expect_status(string what, abt_qbv_status_t expect_status);
+    if (qbv_status != expect_status) begin
+      $display("ERROR: %s: QBV status expected %03b seen %03b", what, expect_status, qbv_status);
+      errors++;
+    end
+  endtask
+
+  task automatic test_first_request();
+    bit     [7:0] b_gates[64];
+    longint       b_iv   [64];
+    longint       t_req;
+    longint       base;
+    longint       w;
+    longint       never = 64'h7FFF_FFFF_FFFF_FFFF;
+    frame_c       late_seq;
+    frame_c       late_held;
+    eth_paced  = 1;
+    no_list    = new();
+    first_list = new();
+    qbv_ctl.enable <= 1'b1;
+    wait_cycles(10);
+    expect_status("enabled", 3'b000);
+
+    // No list and none requested
+    for (int c = 0; c < 8; c++) push_prompt("no list", 600, c, never);
+    hold_prompt("no list", 600, 5, longint'(sched_time.ns) + 1000, never);
+
+    // First request, W 300 us ahead
+    b_gates[0] = 8'h80;
+    b_iv[0]    = 14000;
+    b_gates[1] = 8'hFF;
+    b_iv[1]    = 6000;
+    list_gates = b_gates;
+    list_iv    = b_iv;
+    load_list(2);
+    base = longint'(local_time.ns) + 300000;
+    change_request(base, 20000, 2, t_req);
+    w = expected_switch(base, 20000, t_req);
+    first_list.load(w, 20000, 2, b_gates, b_iv);
+    wait_cycles(400);
+    expect_status("far", 3'b010);
+    push_prompt("far", 859, 0, w);
+    hold_prompt("far", 859, 5, longint'(sched_time.ns) + 1000, w);
+    hold_prompt("far", 300, 0, longint'(sched_time.ns) + 1000, w);
+    push_prompt("far", 1500, 2, w);
+    push_prompt("far", 1500, 7, w);
+
+    // Steps with no list in force have no cycle to realign, so tbase waits
+    // only while the switch instant is computed again
+    do_step(50000);
+    $display("first step held %0d clocks", step_held);
+    if (step_held > step_latency + 3) begin
+      $display("ERROR: first step taken expected within %0d clocks seen %0d", step_latency + 3,
+               step_held);
+      errors++;
+    end
+    do_step(30000);
+    $display("second step held %0d clocks", step_held);
+    if (step_held > 100) begin
+      $display("ERROR: second step taken expected within 100 clocks seen %0d", step_held);
+      errors++;
+    end
+    wait_cycles(400);
+    expect_status("stepped", 3'b010);
+    push_prompt("stepped", 859, 0, w);
+    hold_prompt("stepped", 859, 5, longint'(sched_time.ns) + 1000, w);
+
+    // ENABLE cleared and set again
+    qbv_ctl.enable <= 1'b0;
+    wait_cycles(10);
+    expect_status("disabled", 3'b010);
+    push_prompt("disabled", 4000, 0, w);
+    qbv_ctl.enable <= 1'b1;
+    wait_cycles(10);
+    push_prompt("enabled again", 859, 0, w);
+
+    // The request replaced, W 20 us ahead
+    base = longint'(local_time.ns) + 20000;
+    change_request(base, 20000, 2, t_req);
+    w = expected_switch(base, 20000, t_req);
+    first_list.load(w, 20000, 2, b_gates, b_iv);
+    wait_cycles(400);
+    expect_status("near", 3'b010);
+    while (longint'(local_time.ns) < w - 10000) @(posedge clk);
+    push_prompt("near", 859, 0, w);
+    hold_prompt("near", 859, 5, w - 7000, w);
+    hold_prompt("near", 300, 0, w - 5000, w);
+
+    // 3,348 ns from 3 us before W and S + 835 ns 235 ns past W, so both
+    // wait for the new list to open their gates at W + 14 us
+    while (longint'(local_time.ns) < w - 3000) @(posedge clk);
+    late_seq = make_frame(4000, 0, 0, 0);
+    send_seq(late_seq);
+    wait_cycles(20);
+    push_prompt("near", 1500, 7, w);
+    late_held = make_frame(859, 3, 0, 0);
+    send_hold(late_held, w - 600, 200);
+
+    await_switch(w, 10000);
+    expect_status("switched", 3'b101);
+    gate_model = new();
+    gate_model.load(w, 20000, 2, b_gates, b_iv);
+    wait_drained(20000);
+    foreach (frames[i]) begin
+      frame_c f = frames[i];
+      if (f != late_seq && f != late_held) continue;
+      if (!f.done) continue;
+      check_across(f, no_list, first_list, w, "past W");
+      $display("past W: class %0d frame started %0d ns after W", f.desc.tclass,
+               longint'(f.start_local.ns) - w);
+      if (longint'(f.start_local.ns) < w + 14000) begin
+        $display("ERROR: past W: class %0d frame start expected at or after W + 14000 seen W + %0d",
+                 f.desc.tclass, longint'(f.start_local.ns) - w);
+        errors++;
+      end
+    end
+    if (drop_pulses != 0) begin
+      $display("ERROR: drops expected 0 seen %0d", drop_pulses);
+      errors++;
+    end
+  endtask
+
   // Start-up: the closing beat, then ordinary frames
   task automatic test_startup();
     eth_duty = 70;
@@ -2868,6 +3049,7 @@ module tb_egate;
       "switch_move":  test_switch_move();
       "guard_edge":   test_guard_edge();
       "line_rate":    test_line_rate();
+      "first_request": test_first_request();
       default: begin
         $display("ERROR: test name expected a known test seen %s", test_name);
         errors++;
