@@ -401,7 +401,7 @@ module abt_egate_gcl
   // switch until it does, and whenever no list is in force. With no list in
   // force they do not come from the engine at all: every class is open for
   // ever under the running list, and while a change is pending and near its
-  // close is W + r of the new list alone.
+  // close comes from the switch bound and the new list's runs alone.
   assign engine_settled                      = !catching && (catching_d_q == '0);
   assign gcl_settled                         = engine_settled || opening || !active;
   assign gcl_gates                           = run_gates;
