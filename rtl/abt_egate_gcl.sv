@@ -399,9 +399,9 @@ module abt_egate_gcl
 
   // Close times hold once the engine has found the running entry, from a
   // switch until it does, and whenever no list is in force. With no list in
-  // force they do not come from the engine at all: every class is open for
-  // ever under the running list, and while a change is pending and near its
-  // close is W + r of the new list alone.
+  // force they never come from the engine. The running list closes no class,
+  // and while a first list is pending and near, each class closes at the
+  // switch bound plus its first run in the new list.
   assign engine_settled                      = !catching && (catching_d_q == '0);
   assign gcl_settled                         = engine_settled || opening || !active;
   assign gcl_gates                           = run_gates;
