@@ -208,7 +208,8 @@ priority (class 7 first) among the queue heads that are eligible. A head is
 eligible when all of these hold:
 
 * its gate is open under the gate list in force (every gate is open while
-  QBV_CTRL.ENABLE is 0),
+  QBV_CTRL.ENABLE is 0, and until the first switch, while
+  QBV_STATUS.OPER_VALID is 0),
 * it passes the guard band below,
 * for a held frame, its schedule release time S lies at most 160 ns ahead
   of schedule time.
@@ -267,10 +268,12 @@ where the S term applies to held frames only and close is the instant its
 gate next closes, counting every following entry in which it stays open.
 While a Qbv change is pending, close is the earlier of this instant and
 the first instant, at or after the switch, at which the new list has the
-gate closed, as the Qbv section describes. A head whose need plus 32 ns exceeds the
-longest open run of its class in the running list (and, while a change is
-pending, also in the new list) could never start. It is dropped and counted
-in R2E_DROP_GATE_WINDOW. For example, a held 60-byte frame needs 196 ns.
+gate closed, as the Qbv section describes. With no list in force nothing
+closes the gate before the switch, so while a first list is pending the
+new list alone sets close. A head whose need plus 32 ns exceeds the longest
+open run of its class in the running list (and, while a change is pending,
+also in the new list) could never start. It is dropped and counted in
+R2E_DROP_GATE_WINDOW. For example, a held 60-byte frame needs 196 ns.
 If its gate closes at 10,000 ns and the schedule offset is 0, it starts
 when S is at most 9,804 ns and otherwise waits for the next window.
 

@@ -31,7 +31,8 @@ count, the class 7 reservation at reset and the number of stream table
 entries follow the build. ``dv/top/abt_tb_one.f`` builds it at full size.
 ``dv/top/abt_tb_small.f`` builds it at the sizes of the layout build
 (NumCells 512, NumSlots 2,048 and NumStreams 16, as ``LAYOUT_PARAMS`` in
-the Makefile), and small_table_range is the test that runs on it.
+the Makefile), and small_table_range and gates_first_request_small are the
+tests that run on it.
 
 A test is chosen with ``+test=NAME``. ``+frames=N`` sizes the stimulus,
 ``+seed=S`` changes the stimulus seed (in ``abt_tb_hop`` also the seeds of
@@ -667,6 +668,26 @@ Tests
        list.
      - one BEFORE line per frame (delay after tlast or S), largest
        delays, status reads while pending
+   * - gates_first_request
+     - New test. A first list requested with ENABLE already set, after a
+       load to 5 s, with a CHANGE about 299.6 us ahead of a base W whose
+       list closes classes 0 to 6 for the first 14 us of a 20 us cycle,
+       and an 859-byte class 0 frame whose tlast comes 3 us after the
+       CHANGE. Frames that fit before W must leave at once and held frames
+       within 2 cycles of S.
+     - new test
+   * - gates_first_request_small
+     - New test. gates_first_request on ``abt_tb_small.f``, at the layout
+       sizes.
+     - new test
+   * - gates_first_guard
+     - New test. The guard band while the first list is pending, with
+       frames that must start at once and frames that must wait for the
+       new list to open their gate.
+     - new test
+   * - gates_first_changes
+     - New test. Changes to the first list while it is pending.
+     - new test
    * - hop_reset
      - Two resets of A in mid-traffic, each with a frame open on
        ``m_radio``, both directions running. The cut frame joined to the
@@ -1141,10 +1162,12 @@ before the gate closes, under whichever list runs at each instant. Until
 the first switch, and while ENABLE is low, every gate is open, so the
 check passes trivially in the tests without a list. The check does not
 catch a frame that waits behind a gate that should be open.
-gates_list_off and gates_before_switch measure that delay directly. The model builds each
-list as the specification runs it: an entry of interval 0 lasts no time
-unless it is the last, the last entry and the first to reach the cycle
-time end at the cycle time, and later entries are not used.
+gates_list_off, gates_before_switch, gates_first_request,
+gates_first_guard and gates_first_changes measure that delay directly. The
+model builds each list as the specification runs it: an entry of interval
+0 lasts no time unless it is the last, the last entry and the first to
+reach the cycle time end at the cycle time, and later entries are not
+used.
 
 Some instants are known only within a window, and the checker skips the
 frames that touch one. These are the only allowances it makes:
@@ -2160,7 +2183,7 @@ like drawn rows and share the waiver limit, but they are not part of the
      - The gates follow the list when either the list is enabled or the
        oper bank is valid, so a list that software has turned off still
        closes gates once it has run.
-     - gates_list_off
+     - gates_list_off [R01]
    * - r02
      - ``abt_csr_table.sv:76``
      - The index check of the control register is applied to every other

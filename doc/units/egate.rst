@@ -197,6 +197,16 @@ kept class 2 open for its first 10 us, the close would be W + 10,000 ns,
 13 us away, and the frame would start at once and leave the wire at about
 W + 4,400 ns.
 
+Before the first switch no list runs, so a first request gives every
+class the close W + r alone. The cycle engine has no entry to find until
+the switch, and selection does not wait for it while no list is in force.
+A head that fits before W therefore starts as soon as it reaches its
+queue. For example, take a first list with a 20 us cycle that closes
+class 0 for its first 14 us, requested 300 us before W. An 859-byte
+class 0 frame needs ceil(0.8 x 883) + 128 = 835 ns and its close is W, so
+it starts at once. The same frame at the head 600 ns before W waits and
+starts at W + 14,000 ns, when the new list opens class 0.
+
 Until W is known (75 clocks after the request, or after a realignment), we
 use the earliest instant the switch can have, T + 8,192 ns with T the local
 time when the computation starts, and r = 0. Until the new list's run
@@ -297,9 +307,9 @@ reaches cycle_time and entries past ``list_length`` last no time, so
 they never run, take no part in the run table and do not count when we ask
 whether a gate is open in every entry. For example, with 0x81 for 5 us,
 0x00 for 0 and 0x81 for 5 us in a 10 us cycle, classes 0 and 7 never
-close, and a 9,212-byte class 0 frame is sent. With ``enable`` low every
-gate is open and no class has a close. Until the first switch every gate
-is open.
+close, and a 9,212-byte class 0 frame is sent. With ``enable`` low, and
+with ``enable`` set until the first switch brings a list into force, every
+gate is open and the running list closes no class.
 
 For example, take a 10 us cycle with these entries:
 
@@ -443,7 +453,8 @@ write to the pending list or a step ends this early.
 
 After a step, from the clock after the step until the lookup is done,
 only classes whose gate is open in every entry of the running list may
-start a frame, and every other class counts as closed.
+start a frame, and every other class counts as closed. With no list in
+force every class stays open.
 Frames already on the wire go on. Because the guard band has judged every
 frame requested after the change request against the new list, such a
 frame never runs into a gate that the new list closes.
@@ -724,5 +735,6 @@ switch_request   a 9,212-byte class 0 frame and a change request, or an entry wr
 guard_edge       held frames of 60, 1,514, 4,937 and 9,212 bytes whose S + need lies 3 or 1 ns before, at, or 1 or 3 ns after the close of their window
 switch_open      class 2 heads of 6,026 (the longest kept), 6,020, 5,000 and 1,000 bytes whose only window is the first 5 us of the new list, each sent in that first window
 switch_move      a 400-byte class 0 frame at the head 140 ns before W, with W 100 ns before the running list closes class 0 and the new list open for 4 us, and no event, an entry write 35 ns or a change request 6 ns before W, an entry write in the first clock at W, a change request in the switch clock or an entry write after it, each frame in the window the rule gives and off the wire before its gate closes under the list in force
+first_request    new test: ENABLE set with no list in force, then a first list that closes every class but 7 at W for 14 us, requested with W 300 us ahead and again with W 20 us ahead, with two steps and an ENABLE toggle while it is pending. Heads that fit before W leave at once, held heads within 2 clocks of S, and heads that would run past W start when the new list opens them at W + 14 us
 line_rate        300 back-to-back 60-byte frames from seq, from hold and from both into a MAC at exactly 10 Gb/s, with 8 and with 11 clocks of bufm latency, each frame started in the first clock the MAC is ready
 ===============  ==============================================================================================================================================
