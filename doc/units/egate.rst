@@ -735,6 +735,6 @@ switch_request   a 9,212-byte class 0 frame and a change request, or an entry wr
 guard_edge       held frames of 60, 1,514, 4,937 and 9,212 bytes whose S + need lies 3 or 1 ns before, at, or 1 or 3 ns after the close of their window
 switch_open      class 2 heads of 6,026 (the longest kept), 6,020, 5,000 and 1,000 bytes whose only window is the first 5 us of the new list, each sent in that first window
 switch_move      a 400-byte class 0 frame at the head 140 ns before W, with W 100 ns before the running list closes class 0 and the new list open for 4 us, and no event, an entry write 35 ns or a change request 6 ns before W, an entry write in the first clock at W, a change request in the switch clock or an entry write after it, each frame in the window the rule gives and off the wire before its gate closes under the list in force
-first_request    new test: ENABLE set with no list in force, then a first list that closes every class but 7 at W for 14 us, requested with W 300 us ahead and again with W 20 us ahead, with two steps and an ENABLE toggle while it is pending. Heads that fit before W leave at once, held heads within 2 clocks of S, and heads that would run past W start when the new list opens them at W + 14 us
+first_request    ENABLE set with no list in force, then a first list that closes every class but 7 at W for 14 us, requested with W 300 us ahead and again with W 20 us ahead, with two steps and an ENABLE toggle while it is pending. Heads that fit before W leave at once, held heads within 2 clocks of S, and heads that would run past W start when the new list opens them at W + 14 us
 line_rate        300 back-to-back 60-byte frames from seq, from hold and from both into a MAC at exactly 10 Gb/s, with 8 and with 11 clocks of bufm latency, each frame started in the first clock the MAC is ready
 ===============  ==============================================================================================================================================
