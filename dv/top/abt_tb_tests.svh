@@ -423,6 +423,7 @@ class abt_tests;
       "held_spaced": test_held_spaced();
       "gates_moved_random": test_gates_moved_random();
       "gates_before_switch": test_gates_before_switch();
+      "gates_first_request": test_gates_first_request();
       "gates_moved_rewrite", "gates_moved_change", "gates_moved_late": abt_moved_run(this);
       "gates_list_off": test_gates_list_off();
       "small_table_range": test_small_table_range();
@@ -596,6 +597,10 @@ class abt_tests;
   extern task before_switch_frame(abt_frame sent, int tclass, bit held, bit [63:0] s_ns, string phase,
                                   output longint delay);
   extern task test_gates_before_switch();
+  extern function bit first_request_open(int tclass, abt_tb_time_t t);
+  extern function abt_tb_time_t first_request_fit(int tclass, int len, abt_tb_time_t t);
+  extern task after_switch_frame(abt_frame sent, int tclass, output longint delay);
+  extern task test_gates_first_request();
   `include "abt_tb_tests_gates.svh"
   `include "abt_tb_tests_gates2.svh"
 endclass
