@@ -2181,9 +2181,11 @@ like drawn rows and share the waiver limit, but they are not part of the
    * - r01
      - ``abt_egate_gcl.sv:263``
      - The gates follow the list when either the list is enabled or the
-       oper bank is valid, so a list that software has turned off still
-       closes gates once it has run.
-     - gates_list_off [R01]
+       oper bank is valid. A list that software has turned off still
+       closes gates once it has run, and with the list enabled before the
+       first switch a pending first list holds back every class that it
+       closes until the switch.
+     - gates_list_off, gates_before_switch
    * - r02
      - ``abt_csr_table.sv:76``
      - The index check of the control register is applied to every other
