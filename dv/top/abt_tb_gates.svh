@@ -713,14 +713,27 @@ class abt_gate_model;
     return run >= 0 && abt_gate_need_ns(len) + DropSlackNs > run;
   endfunction
 
-  // Held frames whose class gate closes in the list at S are not bound by the release target
-  function bit gated_at(int c, abt_tb_time_t s_sched, longint unsigned start_cycle);
+  // Held frames whose class gate closes in the list at S are not bound by the release target.
+  // Nor are frames whose need from S reaches a switch to a list that closes their class
+  // before that need has passed, because the guard band judges them against that list too.
+  function bit gated_at(int c, abt_tb_time_t s_sched, longint unsigned start_cycle, int len = 0);
     abt_gate_era era;
     abt_gate_segment s;
+    abt_tb_time_t s_local;
+    abt_tb_time_t reach;
     era = era_of(start_cycle);
     if (era == null) return 0;
-    s = era.segment_at(s_sched - tmon.sched_offset);
-    return s.unknown || (s.list != null && !s.list.never_closes(c));
+    s_local = s_sched - tmon.sched_offset;
+    s = era.segment_at(s_local);
+    if (s.unknown || (s.list != null && !s.list.never_closes(c))) return 1;
+    reach = s_local + (abt_tb_time_t'(abt_gate_need_ns(len)) << 16);
+    foreach (era.segments[i])
+      if (len > 0 && abt_time_diff(era.segments[i].from, s_local) > 0 && abt_time_diff(era.segments[i].from, reach) < 0) begin
+        if (era.segments[i].unknown) return 1;
+        if (era.segments[i].list != null && era.segments[i].list.next_change(c, era.segments[i].from, 0, reach) != reach)
+          return 1;
+      end
+    return 0;
   endfunction
 
   function void report();
