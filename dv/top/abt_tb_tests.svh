@@ -3,6 +3,7 @@
 typedef class abt_step_writer;
 typedef class abt_pausing_sender;
 typedef class abt_edge_log;
+typedef class abt_first_case;
 
 // A drop that both its counter and an interrupt cause see
 typedef struct {
@@ -423,6 +424,7 @@ class abt_tests;
       "held_spaced": test_held_spaced();
       "gates_moved_random": test_gates_moved_random();
       "gates_before_switch": test_gates_before_switch();
+      "gates_first_guard": test_gates_first_guard();
       "gates_moved_rewrite", "gates_moved_change", "gates_moved_late": abt_moved_run(this);
       "gates_list_off": test_gates_list_off();
       "small_table_range": test_small_table_range();
@@ -596,6 +598,17 @@ class abt_tests;
   extern task before_switch_frame(abt_frame sent, int tclass, bit held, bit [63:0] s_ns, string phase,
                                   output longint delay);
   extern task test_gates_before_switch();
+
+  // Guard band while the first gate list is pending
+  abt_first_case first_cases[$];
+  extern function abt_first_case first_case(string what, int tclass, int len, bit held, int outcome,
+                                            abt_tb_time_t close);
+  extern task first_guard_held(abt_first_case c, int stream, abt_tb_time_t s_local);
+  extern task first_guard_best_effort(abt_first_case c, abt_tb_time_t tlast_at);
+  extern task first_guard_wait(abt_tb_time_t at);
+  extern task first_guard_change(bit [63:0] base_ns, abt_tb_time_t at, string what, output abt_tb_time_t strobe);
+  extern task first_guard_check();
+  extern task test_gates_first_guard();
   `include "abt_tb_tests_gates.svh"
   `include "abt_tb_tests_gates2.svh"
 endclass
