@@ -24,4 +24,5 @@ package abt_tb_pkg;
   `include "abt_tb_tests_powerup.svh"
   `include "abt_tb_tests_before_switch.svh"
   `include "abt_tb_tests_first_request.svh"
+  `include "abt_tb_tests_first_guard.svh"
 endpackage
