@@ -31,8 +31,8 @@ count, the class 7 reservation at reset and the number of stream table
 entries follow the build. ``dv/top/abt_tb_one.f`` builds it at full size.
 ``dv/top/abt_tb_small.f`` builds it at the sizes of the layout build
 (NumCells 512, NumSlots 2,048 and NumStreams 16, as ``LAYOUT_PARAMS`` in
-the Makefile), and small_table_range and gates_first_request_small are the
-tests that run on it.
+the Makefile), and small_table_range, gates_first_request_small and
+gates_before_switch_small are the tests that run on it.
 
 A test is chosen with ``+test=NAME``. ``+frames=N`` sizes the stimulus,
 ``+seed=S`` changes the stimulus seed (in ``abt_tb_hop`` also the seeds of
@@ -669,22 +669,43 @@ Tests
      - one BEFORE line per frame (delay after tlast or S), largest
        delays, status reads while pending
    * - gates_first_request
-     - New test. A first list requested with ENABLE already set, after a
-       load to 5 s, with a CHANGE about 299.6 us ahead of a base W whose
-       list closes classes 0 to 6 for the first 14 us of a 20 us cycle,
-       and an 859-byte class 0 frame whose tlast comes 3 us after the
-       CHANGE. Frames that fit before W must leave at once and held frames
-       within 2 cycles of S.
-     - new test
-   * - gates_first_request_small
-     - New test. gates_first_request on ``abt_tb_small.f``, at the layout
-       sizes.
-     - new test
+     - A first list requested with ENABLE already set. Time is loaded to
+       5,000,000,000 ns and streams 1, 2 and 3 are held in classes 5, 0
+       and 7. The list is 0x80 for 14,000 ns and 0xFF for 6,000 ns in a
+       20,000 ns cycle with base W = 5,000,384,000 ns, and CHANGE is
+       written near 5,000,084,444 ns. QBV_STATUS must read 0, then 0x2,
+       then 0x5. Until W every frame must start within 360 cycles of its
+       tlast and every held frame within 2 cycles of S, among them an
+       859-byte class 0 frame and a held class 0 frame that ends about
+       3 us before W, and R2E_DROP_GATE_WINDOW must not move. A 1,500-byte
+       class 0 frame whose tlast comes 800 ns before W must start at
+       W + 14,000 ns, and after the switch frames of classes 0 to 6 must
+       start in the first window of the new list that fits them.
+     - one FIRST line per frame (delay after tlast or S), start after
+       the window opens
+   * - gates_first_request_small, gates_before_switch_small
+     - gates_first_request and gates_before_switch on ``abt_tb_small.f``,
+       at the layout sizes.
+     - as the full-size tests
    * - gates_first_guard
-     - New test. The guard band while the first list is pending, with
-       frames that must start at once and frames that must wait for the
-       new list to open their gate.
-     - new test
+     - With ENABLE set and no list in force, a first list is requested
+       four times, each request replacing the last, and the fourth comes
+       into force 40 us later. The new list closes class 0 at W and opens
+       it at W + 3 us, keeps classes 2 and 3 open at W for 3 us and 1 us,
+       opens classes 4 and 5 only from W + 8 us to W + 12 us and never
+       closes class 7. Held frames due 150 to 350 ns after a CHANGE
+       write, and a 6,000-byte and a 9,212-byte frame at their heads about
+       50 ns after one (W 8,692 ns ahead for the jumbo), must leave at
+       once while W is not yet known. A frame that fits before its close
+       under the new list, including held frames whose S + need lies
+       exactly at W or at W + r, must start within 360 cycles of its tlast
+       or 2 cycles of S. One that would run 1 ns or more past it must
+       start in the window the new list opens, within 360 cycles of the
+       opening. A frame too long for the new list is sent when it fits
+       before W, is not dropped before the switch and is counted once in
+       R2E_DROP_GATE_WINDOW after it. QBV_STATUS must read 0, then 0x2,
+       then 0x5.
+     - one FIRST line per frame (delay after tlast, S or the opening)
    * - gates_first_changes
      - New test. Changes to the first list while it is pending.
      - new test

@@ -223,6 +223,6 @@ These stand as of this version. Each is a line and a reason.
 - The gate model's check of frames chosen before a request (`judge_from_request`) takes a frame that arrived before a request as chosen before it, so it can flag a frame that was chosen after the request and rightly runs past the switch. The egate and gate tests that set it pass, and gates_moved_random leaves it off because its random traffic met such a false failure.
 - The top-level board bounds a held frame's time from commit to its first beat by MAX_HOLD plus a slot, which counts time spent behind a closed gate and a backlog of its class. gates_moved_random therefore sends no held frames.
 - The gate-level traffic run is in Verilator, so X during traffic is not checked, and the netlist is the synthesized one at the layout sizes and zero delay, not a routed one.
-- Only small_table_range and gates_first_request_small run at the layout sizes. The other top-level tests use the full-size figures of the package (cells, the reservation sum of 1,901, the class 7 reservations of 1,404 and 1,612, the wheel turn) and run only at full size. The csr bound checker also takes its reservation-sum limit from the package, so at 512 cells it allows 1,901 cells instead of 365.
+- Only small_table_range, gates_first_request_small and gates_before_switch_small run at the layout sizes. In gates_before_switch_small the 512 cells run out behind closed gates after the switch, so 18 frames are refused for lack of buffer (4 at full size) and are not checked against the list. The other top-level tests use the full-size figures of the package (cells, the reservation sum of 1,901, the class 7 reservations of 1,404 and 1,612, the wheel turn) and run only at full size. The csr bound checker also takes its reservation-sum limit from the package, so at 512 cells it allows 1,901 cells instead of 365.
 - A flop that has lost its reset value is found only where one of the five power-up patterns of the powerup runs makes it matter. The fault r03 (the free arbiter's round-robin pointer without its reset value) is killed from all zeros and from seed 2, and passes from all ones and from seeds 3 and 4.
 - `make mutants` does not run a row's tests on the unchanged tree first, so a test that failed without any fault would kill every row that names it. CI runs `make test` before `make mutants`, which fails on such a test.
