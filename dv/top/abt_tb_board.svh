@@ -691,7 +691,7 @@ class abt_r2e_board;
     end else late_cycles = late_units / incr_units;
 
     // The release target holds on an open gate; a class whose gate closes waits for its window
-    if (gates != null && gates.gated_at(e.tclass, e.release_sched, f.first_cycle)) begin
+    if (gates != null && gates.gated_at(e.tclass, e.release_sched, f.first_cycle, e.len)) begin
       gated_released++;
       abt_cover::hit("release_gated_class");
       check_order_and_hold(e, f);

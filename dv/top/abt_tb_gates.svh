@@ -713,13 +713,19 @@ class abt_gate_model;
     return run >= 0 && abt_gate_need_ns(len) + DropSlackNs > run;
   endfunction
 
-  // Held frames whose class gate closes in the list at S are not bound by the release target
-  function bit gated_at(int c, abt_tb_time_t s_sched, longint unsigned start_cycle);
+  // Held frames whose class gate closes in the list at S are not bound by the release target.
+  // Nor is a frame that would run past a switch into a list that closes its gate.
+  function bit gated_at(int c, abt_tb_time_t s_sched, longint unsigned start_cycle, int len = 0);
     abt_gate_era era;
     abt_gate_segment s;
+    abt_tb_time_t s_local;
     era = era_of(start_cycle);
     if (era == null) return 0;
-    s = era.segment_at(s_sched - tmon.sched_offset);
+    s_local = s_sched - tmon.sched_offset;
+    s = era.segment_at(s_local);
+    if (s.unknown || (s.list != null && !s.list.never_closes(c))) return 1;
+    if (len == 0) return 0;
+    s = era.segment_at(s_local + (abt_tb_time_t'(abt_gate_need_ns(len)) << 16));
     return s.unknown || (s.list != null && !s.list.never_closes(c));
   endfunction
 

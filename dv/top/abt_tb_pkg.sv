@@ -23,4 +23,5 @@ package abt_tb_pkg;
   `include "abt_tb_tests_small.svh"
   `include "abt_tb_tests_powerup.svh"
   `include "abt_tb_tests_before_switch.svh"
+  `include "abt_tb_tests_first_changes.svh"
 endpackage

@@ -3,6 +3,7 @@
 typedef class abt_step_writer;
 typedef class abt_pausing_sender;
 typedef class abt_edge_log;
+typedef class abt_first_watch;
 
 // A drop that both its counter and an interrupt cause see
 typedef struct {
@@ -423,6 +424,7 @@ class abt_tests;
       "held_spaced": test_held_spaced();
       "gates_moved_random": test_gates_moved_random();
       "gates_before_switch": test_gates_before_switch();
+      "gates_first_changes": test_gates_first_changes();
       "gates_moved_rewrite", "gates_moved_change", "gates_moved_late": abt_moved_run(this);
       "gates_list_off": test_gates_list_off();
       "small_table_range": test_small_table_range();
@@ -596,6 +598,31 @@ class abt_tests;
   extern task before_switch_frame(abt_frame sent, int tclass, bit held, bit [63:0] s_ns, string phase,
                                   output longint delay);
   extern task test_gates_before_switch();
+
+  // Disturbances while the first list is pending
+  longint unsigned first_checked;
+  int unsigned first_skipped;
+  int unsigned first_switches;
+  longint first_worst_best_effort;
+  longint first_worst_held;
+  longint first_worst_open;
+  extern task first_list_stage(bit [63:0] base);
+  extern task first_wait_local(bit [63:0] at_ns_value);
+  extern function abt_tb_time_t first_release_for(abt_tb_time_t want);
+  extern function abt_frame first_held_frame(int index, int len, abt_tb_time_t release_time);
+  extern task first_model_release(abt_frame sent, output abt_tb_time_t s_sched, output bit found);
+  extern task first_send_held(int tclass, int len, bit [63:0] s_ns, output abt_frame sent, output abt_tb_time_t s_sched,
+                              output bit found);
+  extern task first_check(abt_first_watch watch, abt_frame sent, int tclass, bit held, abt_tb_time_t s_sched,
+                          abt_tb_time_t opens, string phase, longint unsigned limit_ns);
+  extern task first_group(abt_first_watch watch, bit [63:0] w_ns, string phase);
+  extern task check_first_status(bit [2:0] expected, string phase);
+  extern task check_first_instant(bit [63:0] w_ns, string phase);
+  extern task first_old_switch_frame(abt_first_watch watch, bit [63:0] old_ns, string phase);
+  extern task first_near_switch(abt_first_watch watch, bit [63:0] w_ns, string phase);
+  extern task first_after_switch();
+  extern task first_round(abt_first_watch watch, int kind);
+  extern task test_gates_first_changes();
   `include "abt_tb_tests_gates.svh"
   `include "abt_tb_tests_gates2.svh"
 endclass
