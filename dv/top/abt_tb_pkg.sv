@@ -25,4 +25,5 @@ package abt_tb_pkg;
   `include "abt_tb_tests_before_switch.svh"
   `include "abt_tb_tests_first_request.svh"
   `include "abt_tb_tests_first_guard.svh"
+  `include "abt_tb_tests_first_changes.svh"
 endpackage
