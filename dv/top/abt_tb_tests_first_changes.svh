@@ -11,6 +11,8 @@ localparam longint FirstHeldSpacingNs = 3_000;
 // A head whose gate opens at an entry boundary sees it 3 clocks late, needs 4 clocks for its
 // verdict and about 17 for the fetch. A class 0 frame may also wait for a short class 1 frame.
 localparam longint FirstOpenBoundNs = 2_000;
+// A held frame meets the 2-cycle bound only if hold has it before S less its lead and the fetch
+localparam longint FirstHeldAheadNs = 1_000;
 
 // Every m_eth frame of the test by uid, kept across the resets between rounds
 class abt_first_watch;
@@ -232,7 +234,9 @@ endtask
 
 // Frames at the switch: a held class 1 frame and a class 0 jumbo that cannot end before W
 // and must wait until the new list opens them 50 us after it, and a held class 4 frame that
-// runs past W in the first window of its class and leaves at S
+// runs past W in the first window of its class and leaves at S. The jumbo takes 7.4 us on
+// s_radio and the class 4 frame follows it on the same port, so the jumbo is sent 12 us
+// before W, which lets the class 4 frame arrive well before its S.
 task abt_tests::first_near_switch(abt_first_watch watch, bit [63:0] w_ns, string phase);
   abt_frame waiting_held;
   abt_frame jumbo;
@@ -243,10 +247,11 @@ task abt_tests::first_near_switch(abt_first_watch watch, bit [63:0] w_ns, string
   bit waiting_found;
   bit across_found;
   bit [63:0] tlast_ns;
+  bit [63:0] across_s_ns;
 
   first_wait_local(w_ns - FirstMarginNs);
   first_send_held(1, 300, w_ns - 200, waiting_held, waiting_s, waiting_found);
-  first_wait_local(w_ns - 9_000);
+  first_wait_local(w_ns - 12_000);
   jumbo = radio_best_effort(0, 9_212);
   send_radio(jumbo);
   wait_sources();
@@ -254,6 +259,14 @@ task abt_tests::first_near_switch(abt_first_watch watch, bit [63:0] w_ns, string
   abt_log::check(tlast_ns + 64'(abt_gate_need_ns(9_212)) > w_ns, $sformatf("%s class 0 jumbo", phase),
                  "cannot end before W", $sformatf("tlast %0d ns before W", w_ns - tlast_ns));
   first_send_held(4, 1_500, w_ns - 700, across, across_s, across_found);
+  wait_sources();
+  if (across_found) begin
+    tlast_ns = local_ns() - ($time - across.last_ps) / 1000;
+    across_s_ns = 64'((across_s - envs[0].tmon.sched_offset) >> 16);
+    abt_log::check(tlast_ns + FirstHeldAheadNs <= across_s_ns, $sformatf("%s held class 4 frame", phase),
+                   $sformatf("tlast at least %0d ns before S", FirstHeldAheadNs),
+                   $sformatf("tlast %0d ns before S", longint'(across_s_ns) - longint'(tlast_ns)));
+  end
 
   wait_gate_switch();
   check_first_status(3'b101, {phase, ", after the switch"});
