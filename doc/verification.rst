@@ -707,8 +707,25 @@ Tests
        then 0x5.
      - one FIRST line per frame (delay after tlast, S or the opening)
    * - gates_first_changes
-     - New test. Changes to the first list while it is pending.
-     - new test
+     - No list is in force and a first list is pending. It closes classes
+       0 and 1 for the first 50 us of its 100 us cycle and classes 2 to 6
+       for the third quarter, and never closes class 7. Six rounds, each
+       from reset, apply one change while the list is pending: steps of
+       +5 and +100 us, steps of -5 and -100 us, an entry write and a
+       second CHANGE 4 us before W, ENABLE cleared and set again, and a
+       base in the past. After each, every class sends a best-effort and
+       a held frame alone on an idle path. A best-effort frame must start
+       within 360 cycles of its tlast and a held frame within 2 cycles of
+       the model's S. QBV_STATUS must read 0x2, the model's switch instant
+       must be the one the specification gives, and R2E_DROP_GATE_WINDOW
+       must not move. At W a held class 1 frame and a class 0 jumbo that
+       cannot end before W must start within 2 us of the window 50 us
+       later. A held class 4 frame that runs past W inside its window,
+       and arrives at least 1 us before its S behind the jumbo, must start
+       within 2 cycles of S. The gate model checks every frame and the
+       traffic after each switch.
+     - one FIRST line per frame, largest delays after tlast, S and the
+       window opening
    * - hop_reset
      - Two resets of A in mid-traffic, each with a frame open on
        ``m_radio``, both directions running. The cut frame joined to the
