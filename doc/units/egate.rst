@@ -641,20 +641,21 @@ Synthesis
 ^^^^^^^^^
 
 The unit alone was synthesized onto ASAP7 and timed at the slow corner
-with ``bash syn/run_synth.sh abt_egate`` (2.778 ns, before placement).
+with ``bash syn/run_synth.sh abt_egate`` (2.778 ns, before placement), on
+the RTL of ``a35bc26``.
 
 =========================  ===========================================================
-cells                      55,050
+cells                      54,607
 macros                     6 (3 fakeram7_2048x39, 1 fakeram7_256x256, 2 fakeram7_256x32)
-worst slack                +780.1 ps, TNS 0
-worst slack, gate list     +782.2 ps
+worst slack                +770.7 ps, TNS 0
+worst slack, gate list     +790.9 ps
 =========================  ===========================================================
 
 The three fakeram7_2048x39 macros hold the queues' next-pointer and entry
 RAMs, the fakeram7_256x256 the run table and the end rows, and the two
 fakeram7_256x32 the entries of both banks. The worst path lies in the
-selection (``tbase_sched_time`` to a time-ahead register), with the class
-queues 4.5 ps behind (``hold_egate_valid`` to the enqueue register).
+class queues (``hold_egate_valid`` to the enqueue register), with the
+selection 55.4 ps behind (``tbase_local_time`` to the drift register).
 
 A hierarchical run (``SYNTH_HIERARCHICAL=1``) gives the cells of each
 block. It keeps the blocks apart, so its total of 58,442 is higher than

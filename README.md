@@ -169,8 +169,8 @@ they set one.
 | Line and branch coverage of `rtl/` (209 tests, 16 exclusions with reasons) | 99.8% of lines (3,419 of 3,425), 99.3% of branches (1,475 of 1,486); every unit at least 99.5% of lines and 97.8% of branches | 90% each | `make coverage` |
 | Test-plan cover points and checker cover properties (same run) | 76 of 76 and 6 of 6 hit | all | `make coverage` |
 | Full-size synthesis, ASAP7, slow corner, 2.778 ns, before placement | 447,797 cells, 56 macros, worst slack +981.0 ps, TNS 0, on `2569fa5`, before bufm and egate were cut down (see the unit rows), and not run since | 360 MHz | `make synth` |
-| abt_egate alone, gate list in RAM with the two-level lookup | 55,050 cells, 6 macros, worst slack +780.1 ps, TNS 0, on `319c5bf` | 360 MHz | `bash syn/run_synth.sh abt_egate` |
-| abt_egate's four layout parts alone, full size | `abt_egate_gcl` 30,197 cells, 3 macros, +994.6 ps; `abt_egate_queue` 6,178 cells, 3 macros, +1,022.0 ps; `abt_egate_select` 8,651 cells, +1,112.8 ps; `abt_egate_tx` 13,930 cells, +1,406.9 ps; TNS 0 in each | 360 MHz | `bash syn/run_synth.sh abt_egate_<part>` |
+| abt_egate alone, gate list in RAM with the two-level lookup | 54,607 cells, 6 macros, worst slack +770.7 ps, TNS 0, on `a35bc26` | 360 MHz | `bash syn/run_synth.sh abt_egate` |
+| abt_egate's four layout parts alone, full size | `abt_egate_gcl` 30,451 cells, 3 macros, +912.4 ps, on `a35bc26`; `abt_egate_queue` 6,178 cells, 3 macros, +1,022.0 ps; `abt_egate_select` 8,651 cells, +1,112.8 ps; `abt_egate_tx` 13,930 cells, +1,406.9 ps, these three on `814970c`, whose RTL of them is that of this version; TNS 0 in each | 360 MHz | `bash syn/run_synth.sh abt_egate_<part>` |
 | abt_bufm alone, full size and layout sizes | 19,495 cells, 19 macros, +1,272.9 ps; 20,188 cells, 9 macros, +1,311.6 ps, TNS 0, on `0112e71`, before the commit queue replaced the commit FIFO (it adds one macro) | 360 MHz | `bash syn/run_synth.sh abt_bufm [LAYOUT_SIZES=1]` |
 | abt_hold alone, full size | 29,187 cells, 5 macros, worst slack +1,414.7 ps, TNS 0, on `ee469c0`, before the step handshake | 360 MHz | `bash syn/run_synth.sh abt_hold` |
 | abt_seq alone with the stale bits | 27,221 cells, 4 macros, worst slack +1,461 ps, on `705c4e1` | 360 MHz | `bash syn/run_synth.sh abt_seq` |
@@ -184,9 +184,9 @@ they set one.
 | Committed frames behind a stalled next unit, minimum frames at line rate for 8,000 to 10,000 cycles | 1,106 to 1,153 frames queued, none dropped, all committed once and in order; commit port one frame every 3.01 cycles (worst 4) | no no-buffer drop within quota, a frame every 8 cycles | `make test` (bufm_commit_hold, bufm_rate) |
 | Egress with a MAC sink paced at exactly 10 Gb/s, back-to-back 60-byte frames from seq and hold | 24.194 cycles a frame, no idle cycle | line rate | `make test` (egate_line_rate) |
 | Layout, unit by unit at the layout sizes (NumCells 512, NumSlots 2048, NumStreams 16; seq at 256 streams), egate in four parts, WC / BC with extracted parasitics, on `f8cecf4` (the RTL of these units in this version) | Meet the pass rule, every net routed, no router DRC violation, no slew or load violation: abt_tbase (18,016 cells) setup +1,397.3 / +1,848.9 ps, hold +56.8 / +22.2 ps; abt_parse (12,894 cells) setup +1,504.0 / +1,890.8 ps, hold +70.9 / +38.5 ps; abt_seq (30,366 cells, 4 macros) setup +1,033.8 / +1,611.6 ps, hold +80.0 / +35.6 ps; abt_egate_tx (15,555 cells) setup +923.5 / +1,477.8 ps, hold +87.8 / +42.8 ps. abt_csr (22,798 cells, on `c19b821`, second attempt with a 10% slew and load margin in its repair) setup +1,100.0 / +1,791.7 ps, hold +68.3 / +30.0 ps. abt_stamp (19,510 cells, 1 macro, on `0112e71`, before the slew check) routed with no DRC violation, setup +1,305.4 / +1,494.1 ps, hold -0.6 / -12.6 ps, its best of two runs. abt_bufm stopped in the floorplan, abt_egate_select in CTS (hold repair at its buffer limit, -59.8 ps left). abt_hold, abt_egate_gcl and abt_egate_queue not laid out | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr` (`bash syn/run_pnr.sh <unit>`) |
-| abt_top at the layout sizes, synthesized, on `319c5bf` (the RTL of this version) | 200,619 cells, 32 of them macros, 15 minutes, 0.8 GB | | `make gates` |
-| Gate level, reset from X (netlist in Icarus): control outputs known from the third reset cycle, ingress and APB held | 824 checks passed, 56 cycles, on `319c5bf` | every control output known | `make gates` |
-| Gate level, one-block test with traffic both ways (netlist in Verilator) | 43 checks passed, 2,892 cycles, the same as the RTL, on `319c5bf` | passes one top-level test | `make gates` |
+| abt_top at the layout sizes, synthesized, on `a35bc26` (the RTL of this version) | 200,564 cells, 32 of them macros, 12 minutes, 0.8 GB | | `make gates` |
+| Gate level, reset from X (netlist in Icarus): control outputs known from the third reset cycle, ingress and APB held | 824 checks passed, 56 cycles, on `a35bc26` | every control output known | `make gates` |
+| Gate level, one-block test with traffic both ways (netlist in Verilator) | 43 checks passed, 2,892 cycles, the same as the RTL, on `a35bc26` | passes one top-level test | `make gates` |
 | Mutants of the table | 27 killed, 6 proved equivalent with eqy, 0 waived, of 33 rows | 30 killed, at most 2 waived | `make mutants` |
 | Reported faults (`dv/mutants/reported.tsv`), each caught at the ports of abt_top | 3 of 3 killed | each killed | `make mutants` |
 
@@ -213,7 +213,7 @@ These stand as of this version. Each is a line and a reason.
 - Counter saturation is checked only in the csr unit testbench (SEQ_GAP). The stamp's 16-bit sequence wrap is reached at the top level only by hop_seq_wrap in `make test-long` (about 10 minutes), because software has no way to start a stream's number near the wrap. CI covers the receiving window across the wrap (seq_wrap_window) and the stamp unit's wrap (stamp_seq_wrap). No top-level test reaches 2^32 events.
 - A coverage build can take a different random path from a plain build of the same test, so a test must pass on both. `make test` runs the coverage builds and the mutants run the plain ones.
 - The Ethernet stream CAM is about 120,000 cells.
-- abt_egate (55,050 cells alone) is past what one layout run takes here, so `make pnr` lays it out as its four submodules (`syn/README.md`, abt_egate in parts). No run checks the paths between the parts, whose ports get the SDC's 556 ps budget. The worst such path crosses tx, select and queue and had +463.8 ps before placement in a hierarchical synthesis.
+- abt_egate (54,607 cells alone) is past what one layout run takes here, so `make pnr` lays it out as its four submodules (`syn/README.md`, abt_egate in parts). No run checks the paths between the parts, whose ports get the SDC's 556 ps budget. The worst such path crosses tx, select and queue and had +527.9 ps before placement in a hierarchical synthesis on `a35bc26`.
 - Changing a class reservation while the direction holds cells can leave more than 1,901 cells charged, so a frame within its quota can then find no cell and be dropped as no buffer until the direction drains. The register map states this outcome and says to change reservations only while the direction is idle, and the RTL does not enforce it. e2r_reserve_change and r2e_reserve_change check the outcome, and the bufm checker's reserve properties are off from such a change until every cell is free again.
 - Outside e2r_quota_exact, the top-level scoreboard marks frames near their quota as possibly refused with an 8-cell margin, so admission over quota is checked exactly only in that test, with `m_radio` stopped. The hold model also counts frames that the quota may refuse in its slot counts and largest admitted release time.
 - Unless a test sets `step_checks`, the scoreboard does not check the release of a held frame due within one step size after a forward step.

@@ -65,7 +65,7 @@ Worst path into each unit of the full design, from the same run:
 |---|---|---|---|---|---|
 | `abt_bufm` | full | `0112e71` (2026-12-20) | 19,495 | 19 | +1,272.9 |
 | `abt_bufm` | layout (`LAYOUT_SIZES=1`) | `0112e71` (2026-12-20) | 20,188 | 9 | +1,311.6 |
-| `abt_egate` | full | `319c5bf` (2026-12-21) | 55,050 | 6 | +780.1 |
+| `abt_egate` | full | `a35bc26` (2026-12-22) | 54,607 | 6 | +770.7 |
 | `abt_hold` | full | `ee469c0` (2026-12-20) | 29,187 | 5 | +1,414.7 |
 
 ## Layout
@@ -88,11 +88,11 @@ When the flow is done, the script reads its final report, the router's DRC repor
 
 abt_egate alone has more than 50,000 cells (see the unit synthesis above), too many for one layout run here, so `make pnr` lays it out as the four submodules that it instantiates. Each part is laid out from the same config and SDC and must meet the same sign-off rule as a unit. `bash syn/run_pnr.sh abt_egate_gcl` lays out the gate list in `build/pnr-egate_gcl/`, and `run_synth.sh` takes a submodule the same way. A submodule run reads the packages, `rtl/common/` and every file of its unit, which is named by the first two parts of the module name (`abt_egate` here), and makes the submodule the top. `LAYOUT_SIZES=1` reaches `abt_egate_queue` and `abt_egate_select` through their own `NumCells`. The queue holds three 2048x39 macros, so its core is filled to 12%. At 40% it would be about 165 um on a side. The gate list's tallest macro is the 84 um 256x256, and the gate list fits at 40%.
 
-The hierarchy is shown below with the figures of each module synthesized alone (`bash syn/run_synth.sh <module>`, full size, slack in picoseconds at the slow corner), all on `814970c` (2026-12-21) except `abt_egate_gcl`, which was run again on `514ccbe` (2026-12-21) after its close stage changed. No run had a failing endpoint.
+The hierarchy is shown below with the figures of each module synthesized alone (`bash syn/run_synth.sh <module>`, full size, slack in picoseconds at the slow corner), all on `814970c` (2026-12-21) except `abt_egate_gcl`, which was run again on `a35bc26` (2026-12-22) after its settled output changed. The RTL of the other modules is unchanged since `814970c`. No run had a failing endpoint.
 
 | Module | Instance in abt_egate | Cells | Macros | Worst slack | Layout run |
 |---|---|---|---|---|---|
-| `abt_egate_gcl` | `u_gcl` | 30,197 | 3 | +994.6 | `abt_egate_gcl` |
+| `abt_egate_gcl` | `u_gcl` | 30,451 | 3 | +912.4 | `abt_egate_gcl` |
 | `abt_egate_list` | `u_gcl.u_list` | 309 | 2 (256x32) | +1,490.9 | in `abt_egate_gcl` |
 | `abt_egate_switch`, with `abt_egate_remainder` | `u_gcl.u_switch` | 4,723 | 0 | +1,133.1 | in `abt_egate_gcl` |
 | `abt_egate_engine`, with `abt_egate_lookup` | `u_gcl.u_engine` | 7,868 | 0 | +1,062.7 | in `abt_egate_gcl` |
@@ -101,9 +101,9 @@ The hierarchy is shown below with the figures of each module synthesized alone (
 | `abt_egate_select` | `u_select` | 8,651 | 0 | +1,112.8 | `abt_egate_select` |
 | `abt_egate_tx` | `u_tx` | 13,930 | 0 | +1,406.9 | `abt_egate_tx` |
 
-At the layout sizes the queue has 5,966 cells and the same macros, and the select has 8,651 cells. The other parts have no size parameter. The four parts alone add up to 58,956 cells, more than abt_egate flat, because a flat synthesis can merge and remove logic across the submodule boundaries. The gate list is the largest run. About 7,900 of its cells are its own logic, which merges the two lists across a pending switch for selection, and the rest are its four submodules.
+At the layout sizes the queue has 5,966 cells and the same macros, and the select has 8,651 cells. The other parts have no size parameter. The four parts alone add up to 59,210 cells, more than abt_egate flat, because a flat synthesis can merge and remove logic across the submodule boundaries. The gate list is the largest run. About 8,100 of its cells are its own logic, which merges the two lists across a pending switch for selection, and the rest are its four submodules.
 
-No run lays out abt_egate's own logic. That is four AND gates that hold off the seq and hold handshakes until initialization is done, and a hierarchical synthesis of abt_egate (`SYNTH_HIERARCHICAL=1`) leaves exactly these four cells at its top. Nothing checks the wiring between the parts or the timing of paths that cross them, because every part's ports get the SDC's 556 ps budget instead. Some paths cross three parts in one cycle, for example from tx's ready FIFO through `tx_room`, the selection and the queue to `seq_egate_ready`. The worst of them had +463.8 ps of slack in a hierarchical synthesis of the same version, before placement.
+No run lays out abt_egate's own logic. That is four AND gates that hold off the seq and hold handshakes until initialization is done, and a hierarchical synthesis of abt_egate (`SYNTH_HIERARCHICAL=1`) leaves exactly these four cells at its top. Nothing checks the wiring between the parts or the timing of paths that cross them, because every part's ports get the SDC's 556 ps budget instead. Some paths cross three parts in one cycle, for example from tx's ready FIFO through `tx_room`, the selection and the queue to `seq_egate_ready`. The worst of them had +527.9 ps of slack in a hierarchical synthesis on `a35bc26`, before placement.
 
 ### What the layout build changes for software
 
@@ -180,17 +180,17 @@ Each step prints its check and cycle counts, and the target ends with `make gate
 
 ### Results
 
-Measured with one `make gates` on `319c5bf` (2026-12-21), whose RTL is that of this version, on a machine shared with four layout runs.
+Measured with one `make gates` on `a35bc26` (2026-12-22), whose RTL is that of this version, on a machine shared with two synthesis runs and top-level simulations.
 
 | Step | Result | Checks | Cycles | Wall time |
 |---|---|---|---|---|
-| Reset, RTL in Verilator | pass | 824 | 56 | 231 s |
-| Traffic both ways, RTL in Verilator | pass | 43 | 2,892 | 174 s |
-| Synthesis of abt_top at the layout sizes | 200,619 cells, 32 of them macros | | | 15 min, 0.8 GB peak |
-| Reset from X, netlist in Icarus | pass | 824 | 56 | 74 s, of which 30 s compiling |
-| Traffic both ways, netlist in Verilator | pass | 43 | 2,892 | 18.4 min (flatten 2.5 min, build 15.9 min) |
+| Reset, RTL in Verilator | pass | 824 | 56 | 23 s |
+| Traffic both ways, RTL in Verilator | pass | 43 | 2,892 | 22 s |
+| Synthesis of abt_top at the layout sizes | 200,564 cells, 32 of them macros | | | 12.4 min, 0.8 GB peak |
+| Reset from X, netlist in Icarus | pass | 824 | 56 | 74 s, of which 32 s compiling |
+| Traffic both ways, netlist in Verilator | pass | 43 | 2,892 | 6.2 min (flatten 1.4 min, build 4.7 min) |
 
-The whole target took about 46 minutes, and the netlist took exactly as many cycles as the RTL. The flattening and the Verilator front end each peak at about 3.7 GB, one after the other.
+The whole target took about 21 minutes, and the netlist took exactly as many cycles as the RTL. The flattening and the Verilator front end each peak at about 3.7 GB, one after the other.
 
 On the netlist of `2569fa5` (2026-12-20), which had 294,720 cells, the traffic run also passed with seeds 2 to 4, and both netlist checks were run on faulty copies outside the target. With `rst_n` high for the first 8 cycles, the reset testbench found every control output and `time_o` at X on the netlist. With one OR gate before the flop of `m_radio_tdata[12]` changed to an AND in the flattened netlist, the traffic testbench failed on every `m_radio` frame (5 errors).
 
