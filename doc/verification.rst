@@ -1966,11 +1966,10 @@ RAM macros may be excluded.
 Results
 ~~~~~~~
 
-``.ci/run`` was run on ``f75f8de`` in a fresh clone on a machine with 8
-cores, shared with one layout run. Its ``make test`` step built the
-testbenches for coverage and ran the 201 tests of the lists, which all
-passed, and ``make coverage`` then reported from their data in a few
-seconds. A coverage build used 28% more CPU time than a plain build on
+``.ci/run`` was run on ``18228e5`` in a fresh clone on a machine with 8
+cores. Its ``make test`` step built the testbenches for coverage and ran
+the 215 tests of the lists, which all passed, and ``make coverage`` then
+reported from their data in a few seconds. A coverage build used 28% more CPU time than a plain build on
 bufm_random (29.1 s against 22.7 s) when that was last measured.
 
 .. list-table::
@@ -1982,7 +1981,7 @@ bufm_random (29.1 s against 22.7 s) when that was last measured.
      - Branches
    * - parse
      - 331 of 331, 100%
-     - 126 of 127, 99.2%
+     - 127 of 127, 100%
    * - tbase
      - 260 of 260, 100%
      - 103 of 103, 100%
@@ -2009,7 +2008,7 @@ bufm_random (29.1 s against 22.7 s) when that was last measured.
      - 26 of 26, 100%
    * - Total
      - 3,419 of 3,425, 99.8%
-     - 1,474 of 1,486, 99.2%
+     - 1,475 of 1,486, 99.3%
 
 There are 16 exclusions: the three RAM macro models, five constant
 functions and the defaults of eight state cases. All 76 cover points of
@@ -2243,14 +2242,14 @@ like drawn rows and share the waiver limit, but they are not part of the
 Results
 ~~~~~~~
 
-``EQY_JOBS=1 make mutants JOBS=3`` was last run on the current RTL, on an
-8-core machine shared with other jobs, and took 44 minutes. Of the 33
-rows, 27 were killed and 6 were proved equivalent. None survived and none
-is waived. The rows of ``reported.tsv`` were not part of this run.
+``make mutants`` was last run by ``.ci/run`` on ``18228e5``, on an
+8-core machine. Of the 33 rows, 27 were killed and 6 were proved
+equivalent. None survived and none is waived. The 3 rows of
+``reported.tsv`` were killed in the same run.
 Every kill came from a check of the testbench, a bound checker or a
-cycle watchdog, never from a wall-clock limit or a failed build. Before
-the run, the 34 tests that the table names passed on the RTL without a
-fault.
+cycle watchdog, never from a wall-clock limit or a failed build. Earlier
+in the same run ``make test`` passed every test that the rows name, on
+the RTL without a fault.
 
 .. list-table::
    :header-rows: 1

@@ -106,11 +106,11 @@ make lint elab test coverage formal mutants
 CI runs these six targets in this order. `make test` runs the tests on
 coverage builds, and `make coverage` reads their data instead of running
 them again. `JOBS=N` limits the simulations run at once (default: the CPU
-count). The last run of `.ci/run`, in a fresh clone of `62e947e` with an
-empty HOME on 8 cores, took 24 minutes and ended with 259 passed,
-0 failed: the install step, lint, elab, 208 tests, the 4 coverage checks,
+count). The last run of `.ci/run`, in a fresh clone of `18228e5` with an
+empty HOME on 8 cores, took 40 minutes and ended with 266 passed,
+0 failed: the install step, lint, elab, 215 tests, the 4 coverage checks,
 8 proof tasks, the 33 mutant rows and the 3 reported rows. The commits
-after it change `abt_egate_gcl`, the top-level test list and documents.
+after it change only documents.
 
 | Target | What it does |
 |---|---|
@@ -166,7 +166,7 @@ they set one.
 | Sync correctionField against the model, decoded by tshark | 212 Syncs across the hop and 216 on one block, all exact | exact | `make test` (hop_gptp, gptp) |
 | Buffer rate, 65-byte frames in and out at once | 1.000 beat a cycle each way | one beat a cycle | `make test` (bufm_rate) |
 | Parse rate, back-to-back minimum frames | one frame every 8.00 cycles (Ethernet), 10.00 (radio) | 8 and 10 | `make test` (parse_eth_rate, parse_radio_rate) |
-| Line and branch coverage of `rtl/` (209 tests, 16 exclusions with reasons) | 99.8% of lines (3,419 of 3,425), 99.3% of branches (1,475 of 1,486); every unit at least 99.5% of lines and 97.8% of branches | 90% each | `make coverage` |
+| Line and branch coverage of `rtl/` (215 tests, 16 exclusions with reasons) | 99.8% of lines (3,419 of 3,425), 99.3% of branches (1,475 of 1,486); every unit at least 99.5% of lines and 97.8% of branches | 90% each | `make coverage` |
 | Test-plan cover points and checker cover properties (same run) | 76 of 76 and 6 of 6 hit | all | `make coverage` |
 | Full-size synthesis, ASAP7, slow corner, 2.778 ns, before placement | 447,797 cells, 56 macros, worst slack +981.0 ps, TNS 0, on `2569fa5`, before bufm and egate were cut down (see the unit rows), and not run since | 360 MHz | `make synth` |
 | abt_egate alone, gate list in RAM with the two-level lookup | 54,607 cells, 6 macros, worst slack +770.7 ps, TNS 0, on `a35bc26` | 360 MHz | `bash syn/run_synth.sh abt_egate` |
