@@ -69,11 +69,13 @@ synth:
 
 # Layout unit by unit at reduced sizes and the gate-level run, outside CI.
 # abt_egate is too large for one run and is laid out as its four submodules.
+# make pnr also fails if these designs leave out a module of rtl/abt_top.f.
 PNR_UNITS ?= abt_tbase abt_stamp abt_parse abt_csr abt_seq abt_hold abt_bufm \
 	abt_egate_gcl abt_egate_queue abt_egate_select abt_egate_tx
 
 pnr:
-	@status=0; for unit in $(PNR_UNITS); do bash syn/run_pnr.sh $$unit || status=1; done; exit $$status
+	@status=0; bash syn/run_pnr.sh --cover $(PNR_UNITS) || status=1; \
+	for unit in $(PNR_UNITS); do bash syn/run_pnr.sh $$unit || status=1; done; exit $$status
 
 # NETLIST=<file> checks a netlist made elsewhere instead of synthesizing one
 gates:

@@ -1,6 +1,12 @@
 # Per-corner timing, routing and size figures of the finished layout
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
+
+# Sign-off constraints
+# We time against our own constraints.sdc, not the flow's 6_final.sdc, so that
+# nothing a flow step or hook changed on the way can reach the figures.
+file copy -force [file join [file dirname [info script]] constraints.sdc] \
+  $::env(RESULTS_DIR)/6_signoff.sdc
+load_design 6_final.odb 6_signoff.sdc
 
 set spef $::env(RESULTS_DIR)/6_final.spef
 if {![file exists $spef]} {
@@ -10,11 +16,68 @@ if {![file exists $spef]} {
 read_spef $spef
 set_propagated_clock [all_clocks]
 
+# Constraint checks
+# An unclocked register, an endpoint without a check or a port without a delay
+# is left out of worst_slack, so every one of them is counted as a problem.
+set problems 0
+foreach error [sta::check_timing_cmd 1 1 1 1 1 1 1] {
+  set objects [lrange $error 1 end]
+  puts "[lindex $error 0] [lrange $objects 0 9]"
+  incr problems [expr {max(1, [llength $objects])}]
+}
+
+# Port delays
+# Every port but the clock needs a min and a max delay on both edges.
+set written $::env(RESULTS_DIR)/6_signoff_written.sdc
+write_sdc -no_timestamp $written
+set file [open $written]
+while {[gets $file line] >= 0} {
+  if {![regexp {^set_(input|output)_delay .*\[get_ports \{(.*)\}\]$} $line -> direction ports]} {
+    continue
+  }
+  foreach min_max {min max} {
+    foreach edge {rise fall} {
+      if {([string match "* -$min_max *" $line] || ![regexp { -(min|max) } $line]) &&
+          ([string match "* -$edge *" $line] || ![regexp { -(rise|fall) } $line])} {
+        foreach port $ports {
+          set port_delay($direction,$min_max,$edge,$port) 1
+        }
+      }
+    }
+  }
+}
+close $file
+
+set ports_missing 0
+foreach {direction ports} [list input [all_inputs -no_clocks] output [all_outputs]] {
+  foreach port $ports {
+    set name [get_full_name $port]
+    set missing {}
+    foreach min_max {min max} {
+      foreach edge {rise fall} {
+        if {![info exists port_delay($direction,$min_max,$edge,$name)]} {
+          lappend missing "$min_max $edge"
+        }
+      }
+    }
+    if {$missing ne {}} {
+      puts "$name lacks [join $missing {, }] $direction delay"
+      incr ports_missing
+    }
+  }
+}
+puts "constraints problems $problems ports $ports_missing"
+
 # Timing
+# worst_slack gives a huge positive value when nothing is timed.
 foreach corner {WC BC} {
   foreach {check min_max} {setup -max hold -min} {
     set wns [worst_slack $min_max -corner $corner]
     set tns [total_negative_slack $min_max -corner $corner]
+    if {$wns > 1e20} {
+      puts "no timed $check path at $corner"
+      exit 1
+    }
     puts [format "timing %s %s wns %.1f tns %.1f" $corner $check $wns $tns]
   }
 }

@@ -1,10 +1,50 @@
 #!/usr/bin/env bash
 # Layout at the reduced sizes of syn/config.mk, of abt_top or of the unit or
 # submodule named as argument, and its sign-off figures. With --check, only
-# the reports of the last run are read.
+# the reports of the last run are read. With --cover and a list of designs,
+# only their coverage of rtl/abt_top.f is checked.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
+
+# Coverage of rtl/abt_top.f
+# Every module in the file list must be laid out inside one of the designs.
+# The glue of abt_top (reset synchronizer and init_done gate) and of abt_egate
+# (four AND gates around its parts) is in no layout run.
+if [[ ${1:-} == --cover ]]; then
+  shift
+  unlaid=" abt_top abt_reset_sync abt_egate "
+  declare -A source_of
+  for file in $(grep -v '^\s*\(#\|$\)' rtl/abt_top.f | grep -v '_pkg\.sv$'); do
+    source_of[$(basename "$file" .sv)]=$file
+  done
+
+  contained=" $* "
+  changed=1
+  while (( changed )); do
+    changed=0
+    for module in "${!source_of[@]}"; do
+      [[ $contained == *" $module "* ]] && continue
+      for parent in $contained; do
+        [[ -n ${source_of[$parent]:-} ]] || continue
+        if grep -qE "^\s*$module\s*(#|[A-Za-z_][A-Za-z0-9_]*\s*\()" "${source_of[$parent]}"; then
+          contained+="$module "
+          changed=1
+          break
+        fi
+      done
+    done
+  done
+
+  missing=0
+  for module in $(printf '%s\n' "${!source_of[@]}" | sort); do
+    if [[ $contained != *" $module "* && $unlaid != *" $module "* ]]; then
+      echo "no layout run contains $module"
+      missing=1
+    fi
+  done
+  exit $missing
+fi
 
 check_only=0
 if [[ ${1:-} == --check ]]; then
@@ -81,22 +121,36 @@ if ! "${flow[@]}" RUN_SCRIPT="$work/src/syn/pnr_report.tcl" RUN_LOG_NAME_STEM=7_
   echo "the figures script failed, see ${figures#$repo/}"
   exit 1
 fi
-for key in "timing WC setup" "timing WC hold" "timing BC setup" "timing BC hold" \
+for key in "constraints" "timing WC setup" "timing WC hold" "timing BC setup" "timing BC hold" \
            "limits" "nets" "cells" "area"; do
   grep -qE "^$key " "$figures" || { echo "figures lack '$key', see ${figures#$repo/}"; exit 1; }
 done
 
 # Summary
-grep -E "^(timing|limits|nets|cells|area) " "$figures"
+grep -E "^(constraints|timing|limits|nets|cells|area) " "$figures"
 echo "router DRC violations $router_count, DRC report entries $drc_count"
 echo "final report: max slew violations $finish_slew, max cap violations $finish_cap"
 fail=0
-awk '$1 == "timing" && ($5 < 0 || $7 < 0) {bad = 1} END {exit bad}' "$figures" ||
-  { echo "negative slack at a corner"; fail=1; }
-awk '$1 == "nets" && $4 != 0 {bad = 1} END {exit bad}' "$figures" ||
-  { echo "unrouted nets"; fail=1; }
-awk '$1 == "limits" && ($3 != 0 || $5 != 0) {bad = 1} END {exit bad}' "$figures" ||
-  { echo "nets past the slew or load limit"; fail=1; }
+
+# A figure that is not a plain number reads as -1, so it fails every check.
+misses=$(awk '
+  function value(field) {
+    if (field !~ /^-?[0-9]+(\.[0-9]+)?$/) {
+      print "cannot read: " $0
+      return -1
+    }
+    return field + 0
+  }
+  $1 == "constraints" && (value($3) != 0 || value($5) != 0) {print "unclocked or unconstrained endpoints or ports"}
+  $1 == "timing" && (value($5) < 0 || value($7) < 0) {print "negative slack at a corner"}
+  $1 == "limits" && (value($3) != 0 || value($5) != 0) {print "nets past the slew or load limit"}
+  $1 == "nets" && (value($2) < 1 || value($4) != 0) {print "no signal nets or unrouted nets"}
+  $1 == "cells" && (value($2) < 1 || value($4) < 0) {print "no standard cells"}
+' "$figures")
+if [[ -n $misses ]]; then
+  echo "$misses"
+  fail=1
+fi
 if (( finish_slew != 0 || finish_cap != 0 )); then
   echo "final report has slew or load violations"
   fail=1
