@@ -16,6 +16,41 @@ if {![file exists $spef]} {
 read_spef $spef
 set_propagated_clock [all_clocks]
 
+# Parasitic annotation
+# A driver that the extraction does not cover, or covers only up to some of
+# its loads, would be timed with pin loads alone. OpenSTA also lists output
+# pins that drive nothing, and those are left out of the count.
+sta::with_output_to_variable annotation { report_parasitic_annotation -report_unannotated }
+if {![regexp {Found (\d+) unannotated drivers\.\n(.*)Found (\d+) partially unannotated drivers} \
+        $annotation -> listed pins partial]} {
+  puts "cannot read the parasitic annotation report:\n$annotation"
+  exit 1
+}
+set block [ord::get_db_block]
+set unannotated 0
+set pins [lmap line [split [string trim $pins] \n] {string trim $line}]
+foreach pin $pins {
+  set term [$block findITerm $pin]
+  if {$term eq "NULL"} {
+    set term [$block findBTerm $pin]
+  }
+  if {$term eq "NULL"} {
+    puts "unannotated driver $pin is not in the database"
+    incr unannotated
+    continue
+  }
+  set net [$term getNet]
+  if {$net ne "NULL" && [llength [$net getITerms]] + [llength [$net getBTerms]] >= 2} {
+    puts "no extracted parasitics on $pin"
+    incr unannotated
+  }
+}
+if {[llength $pins] != $listed} {
+  puts "read [llength $pins] of $listed unannotated drivers"
+  exit 1
+}
+puts "parasitics unannotated $unannotated partial $partial"
+
 # Constraint checks
 # An unclocked register, an endpoint without a check or a port without a delay
 # is left out of worst_slack, so every one of them is counted as a problem.

@@ -121,13 +121,13 @@ if ! "${flow[@]}" RUN_SCRIPT="$work/src/syn/pnr_report.tcl" RUN_LOG_NAME_STEM=7_
   echo "the figures script failed, see ${figures#$repo/}"
   exit 1
 fi
-for key in "constraints" "timing WC setup" "timing WC hold" "timing BC setup" "timing BC hold" \
-           "limits" "nets" "cells" "area"; do
+for key in "parasitics" "constraints" "timing WC setup" "timing WC hold" "timing BC setup" \
+           "timing BC hold" "limits" "nets" "cells" "area"; do
   grep -qE "^$key " "$figures" || { echo "figures lack '$key', see ${figures#$repo/}"; exit 1; }
 done
 
 # Summary
-grep -E "^(constraints|timing|limits|nets|cells|area) " "$figures"
+grep -E "^(parasitics|constraints|timing|limits|nets|cells|area) " "$figures"
 echo "router DRC violations $router_count, DRC report entries $drc_count"
 echo "final report: max slew violations $finish_slew, max cap violations $finish_cap"
 fail=0
@@ -141,6 +141,7 @@ misses=$(awk '
     }
     return field + 0
   }
+  $1 == "parasitics" && (value($3) != 0 || value($5) != 0) {print "drivers without extracted parasitics"}
   $1 == "constraints" && (value($3) != 0 || value($5) != 0) {print "unclocked or unconstrained endpoints or ports"}
   $1 == "timing" && (value($5) < 0 || value($7) < 0) {print "negative slack at a corner"}
   $1 == "limits" && (value($3) != 0 || value($5) != 0) {print "nets past the slew or load limit"}
