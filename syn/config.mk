@@ -84,4 +84,18 @@ endif
 ifeq ($(DESIGN_NAME),abt_bufm)
 export MACRO_PLACE_HALO    = 5 5
 endif
+# Nearly every flop of abt_egate_select loads a port through one or two
+# gates, and the ports' 56 ps minimum delay is taken from the ideal clock,
+# while the flops' clock comes about 160 ps later at WC. Its hold repair
+# needs about 2,600 buffers, past the default limit of 20% of the instances,
+# so the hook raises that limit to 40%. Clusters of 70 sinks take one branch
+# level out of the clock tree, which saves about 15 ps of insertion delay
+# and some 400 of those buffers.
+ifeq ($(DESIGN_NAME),abt_egate_select)
+export CTS_CLUSTER_SIZE      = 70
+export CTS_CLUSTER_DIAMETER  = 100
+export HOLD_BUFFER_PERCENT   = 40
+export PRE_CTS_TCL           = $(SYN_DIR)/hold_buffer_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL  = $(SYN_DIR)/hold_buffer_limit.tcl
+endif
 endif
