@@ -72,9 +72,10 @@ TALL_MACRO_DESIGNS         = abt_top abt_stamp abt_hold abt_bufm abt_egate abt_e
 ifneq ($(filter $(DESIGN_NAME),$(TALL_MACRO_DESIGNS)),)
 export CORE_UTILIZATION    = 12
 endif
-# abt_egate_queue is nearly all macro area, and at 12% its square die was
-# 304 um wide, which took 9.6 GB in detailed routing. A 40% core of aspect
-# ratio 1.2 (153 by 183 um) is still taller than the macros.
+# abt_egate_queue is nearly all macro area, so at 12% its square die was
+# 304 um wide and mostly empty, and the clock alone took 92 ps to cross to
+# its root buffer. A 40% core of aspect ratio 1.2 (153 by 183 um) is still
+# taller than the macros, and its clock reaches the root in 13 ps.
 ifeq ($(DESIGN_NAME),abt_egate_queue)
 export CORE_UTILIZATION    = 40
 export CORE_ASPECT_RATIO   = 1.2
