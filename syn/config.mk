@@ -72,6 +72,14 @@ TALL_MACRO_DESIGNS         = abt_top abt_stamp abt_hold abt_bufm abt_egate abt_e
 ifneq ($(filter $(DESIGN_NAME),$(TALL_MACRO_DESIGNS)),)
 export CORE_UTILIZATION    = 12
 endif
+# abt_egate_queue is nearly all macro area, so at 12% its square die was
+# 304 um wide and mostly empty, and the clock alone took 92 ps to cross to
+# its root buffer. A 40% core of aspect ratio 1.2 (153 by 183 um) is still
+# taller than the macros, and its clock reaches the root in 13 ps.
+ifeq ($(DESIGN_NAME),abt_egate_queue)
+export CORE_UTILIZATION    = 40
+export CORE_ASPECT_RATIO   = 1.2
+endif
 # csr's first layout under the slew check left 14 pins up to 6 ps past the
 # 320 ps slew limit after extraction, so its repair aims 10% inside the
 # slew and load limits.
@@ -83,5 +91,19 @@ endif
 # macros that the power grid cannot fill, and the floorplan stops.
 ifeq ($(DESIGN_NAME),abt_bufm)
 export MACRO_PLACE_HALO    = 5 5
+endif
+# Nearly every flop of abt_egate_select loads a port through one or two
+# gates, and the ports' 56 ps minimum delay is taken from the ideal clock,
+# while the flops' clock comes about 160 ps later at WC. Its hold repair
+# needs about 2,600 buffers, past the default limit of 20% of the instances,
+# so the hook raises that limit to 40%. Clusters of 70 sinks take one branch
+# level out of the clock tree, which saves about 15 ps of insertion delay
+# and some 400 of those buffers.
+ifeq ($(DESIGN_NAME),abt_egate_select)
+export CTS_CLUSTER_SIZE      = 70
+export CTS_CLUSTER_DIAMETER  = 100
+export HOLD_BUFFER_PERCENT   = 40
+export PRE_CTS_TCL           = $(SYN_DIR)/hold_buffer_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL  = $(SYN_DIR)/hold_buffer_limit.tcl
 endif
 endif
