@@ -84,4 +84,18 @@ endif
 ifeq ($(DESIGN_NAME),abt_bufm)
 export MACRO_PLACE_HALO    = 5 5
 endif
+# hold has five 2048x39 macros, and a core at 40% (232 um on a side) holds
+# them. At 12% the die was 423 um wide and the register clock arrived about
+# 670 ps after the clk port at the slow corner, so the hold chains needed
+# behind the input ports ran past the repair's buffer limit.
+ifeq ($(DESIGN_NAME),abt_hold)
+export CORE_UTILIZATION      = 40
+# The clock still reaches the registers 250 to 300 ps after the port at the
+# fast corner, against the 56 ps minimum input delay. Padding every input
+# path takes about 10,000 buffers after CTS, more than the default limit of
+# 20% of the instances, so repair may add up to 40%.
+export REPAIR_BUFFER_PERCENT = 40
+export PRE_CTS_TCL           = $(SYN_DIR)/repair_buffer_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL  = $(SYN_DIR)/repair_buffer_limit.tcl
+endif
 endif
