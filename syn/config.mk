@@ -116,8 +116,8 @@ export CORE_UTILIZATION      = 40
 # fast corner, against the 56 ps minimum input delay. Padding every input
 # path takes about 10,000 buffers after CTS, more than the default limit of
 # 20% of the instances, so repair may add up to 40%.
-export REPAIR_BUFFER_PERCENT = 40
-export PRE_CTS_TCL           = $(SYN_DIR)/repair_buffer_limit.tcl
-export PRE_GLOBAL_ROUTE_TCL  = $(SYN_DIR)/repair_buffer_limit.tcl
+export HOLD_BUFFER_PERCENT   = 40
+export PRE_CTS_TCL           = $(SYN_DIR)/hold_buffer_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL  = $(SYN_DIR)/hold_buffer_limit.tcl
 endif
 endif
