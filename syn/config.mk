@@ -84,4 +84,12 @@ endif
 ifeq ($(DESIGN_NAME),abt_bufm)
 export MACRO_PLACE_HALO    = 5 5
 endif
+# stamp's one macro sets only the core height, so its core is tall and
+# narrow instead of square at 12%. The square core made detailed routing
+# take close to 9 GB, and its wide clock tree needed hold buffers on
+# almost every input port, close to the repair's buffer limit.
+ifeq ($(DESIGN_NAME),abt_stamp)
+export CORE_UTILIZATION    = 40
+export CORE_ASPECT_RATIO   = 3
+endif
 endif
