@@ -120,4 +120,12 @@ export HOLD_BUFFER_PERCENT   = 40
 export PRE_CTS_TCL           = $(SYN_DIR)/hold_buffer_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL  = $(SYN_DIR)/hold_buffer_limit.tcl
 endif
+# stamp's one macro sets only the core height, so its core is tall and
+# narrow instead of square at 12%. The square core made detailed routing
+# take close to 9 GB, and its wide clock tree needed hold buffers on
+# almost every input port, close to the repair's buffer limit.
+ifeq ($(DESIGN_NAME),abt_stamp)
+export CORE_UTILIZATION    = 40
+export CORE_ASPECT_RATIO   = 3
+endif
 endif
