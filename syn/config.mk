@@ -83,5 +83,16 @@ endif
 # macros that the power grid cannot fill, and the floorplan stops.
 ifeq ($(DESIGN_NAME),abt_bufm)
 export MACRO_PLACE_HALO    = 5 5
+# At 12% bufm's clock tree spans a 536 um die, every input port and rst_n
+# needs about 800 ps of hold delay, and the repair stops at its buffer
+# limit. Its ten macros fit a core at 40%. The pin placer put clk in a
+# corner of the die, so we fix it at the middle of the bottom edge, nearer
+# the root of the register tree. About 5,400 hold buffers are still needed,
+# more than the repair's default limit of 20% of the instances.
+export CORE_UTILIZATION    = 40
+export IO_CONSTRAINTS      = $(SYN_DIR)/clock_pin_bottom.tcl
+export HOLD_BUFFER_PERCENT = 50
+export PRE_CTS_TCL         = $(SYN_DIR)/hold_buffer_limit.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_buffer_limit.tcl
 endif
 endif
