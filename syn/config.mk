@@ -65,19 +65,20 @@ export VERILOG_TOP_PARAMS  = NumCells 512 NumSlots 2048 NumStreams 16
 ifeq ($(DESIGN_UNIT),abt_seq)
 export VERILOG_TOP_PARAMS  = NumStreams 256
 endif
-# The 2048x39 macro is 167 um tall, more than the core of a unit at 40%,
-# so every design that contains one is listed here, submodules included.
-# Designs without it keep 40% so their wires stay short.
-TALL_MACRO_DESIGNS         = abt_top abt_stamp abt_hold abt_bufm abt_egate abt_egate_queue
-ifneq ($(filter $(DESIGN_NAME),$(TALL_MACRO_DESIGNS)),)
+# Every laid-out unit keeps 40%, which is tall enough for the 167 um
+# 2048x39 macro where the unit holds several of them or has a tall core.
+# abt_top and abt_egate whole, which make pnr does not lay out, hold many
+# macros and take 12%. At 12% a unit's die was 300 to 540 um wide, its
+# register clock arrived up to 670 ps after the clk port, and the hold
+# chains behind its input ports ran past the repair's buffer limit.
+LOW_UTILIZATION_DESIGNS    = abt_top abt_egate
+ifneq ($(filter $(DESIGN_NAME),$(LOW_UTILIZATION_DESIGNS)),)
 export CORE_UTILIZATION    = 12
 endif
-# abt_egate_queue is nearly all macro area, so at 12% its square die was
-# 304 um wide and mostly empty, and the clock alone took 92 ps to cross to
-# its root buffer. A 40% core of aspect ratio 1.2 (153 by 183 um) is still
-# taller than the macros, and its clock reaches the root in 13 ps.
+# abt_egate_queue is nearly all macro area. A core of aspect ratio 1.2
+# (153 by 183 um) is taller than its macros, and its clock reaches the
+# root buffer in 13 ps, against 92 ps on the 304 um die it had at 12%.
 ifeq ($(DESIGN_NAME),abt_egate_queue)
-export CORE_UTILIZATION    = 40
 export CORE_ASPECT_RATIO   = 1.2
 endif
 # csr's first layout under the slew check left 14 pins up to 6 ps past the
@@ -97,7 +98,6 @@ export MACRO_PLACE_HALO    = 5 5
 # corner of the die, so we fix it at the middle of the bottom edge, nearer
 # the root of the register tree. Its repair after CTS still adds about
 # 15,400 hold buffers, past the default limit of 20% of the instances.
-export CORE_UTILIZATION    = 40
 export IO_CONSTRAINTS      = $(SYN_DIR)/clock_pin_bottom.tcl
 export HOLD_BUFFER_PERCENT = 50
 export PRE_CTS_TCL         = $(SYN_DIR)/hold_buffer_limit.tcl
@@ -117,26 +117,19 @@ export HOLD_BUFFER_PERCENT   = 40
 export PRE_CTS_TCL           = $(SYN_DIR)/hold_buffer_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL  = $(SYN_DIR)/hold_buffer_limit.tcl
 endif
-# hold has five 2048x39 macros, and a core at 40% (232 um on a side) holds
-# them. At 12% the die was 423 um wide and the register clock arrived about
-# 670 ps after the clk port at the slow corner, so the hold chains needed
-# behind the input ports ran past the repair's buffer limit.
+# hold's five 2048x39 macros fit its 232 um core at 40%. The clock still
+# reaches the registers 250 to 300 ps after the port at the fast corner,
+# against the 56 ps minimum input delay. Padding every input path takes
+# about 10,000 buffers after CTS, more than the default limit of 20% of the
+# instances, so repair may add up to 40%.
 ifeq ($(DESIGN_NAME),abt_hold)
-export CORE_UTILIZATION      = 40
-# The clock still reaches the registers 250 to 300 ps after the port at the
-# fast corner, against the 56 ps minimum input delay. Padding every input
-# path takes about 10,000 buffers after CTS, more than the default limit of
-# 20% of the instances, so repair may add up to 40%.
 export HOLD_BUFFER_PERCENT   = 40
 export PRE_CTS_TCL           = $(SYN_DIR)/hold_buffer_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL  = $(SYN_DIR)/hold_buffer_limit.tcl
 endif
 # stamp's one macro sets only the core height, so its core is tall and
-# narrow instead of square at 12%. The square core made detailed routing
-# take close to 9 GB, and its wide clock tree needed hold buffers on
-# almost every input port, close to the repair's buffer limit.
+# narrow. The square core of 12% made detailed routing take close to 9 GB.
 ifeq ($(DESIGN_NAME),abt_stamp)
-export CORE_UTILIZATION    = 40
 export CORE_ASPECT_RATIO   = 3
 endif
 endif
