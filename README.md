@@ -10,15 +10,13 @@ streams until their ingress time plus a bridge delay, then releases them
 through an IEEE 802.1Qbv gated egress with one-step gPTP correction. The
 same block sits at both ends of the hop.
 
-This version is not released as 1.0. Four of the eight units (abt_tbase,
-abt_parse, abt_csr and abt_seq) and the part `abt_egate_tx` of abt_egate
-pass layout sign-off on this version's RTL, with no pin past the slew or
-load limit. abt_stamp misses sign-off on hold, abt_bufm and the part
-`abt_egate_select` stopped before routing, and abt_hold and the parts
-`abt_egate_gcl` and `abt_egate_queue` have not been laid out. The
-full-size synthesis (`make synth`) was measured on `2569fa5` and predates
-later RTL changes. The known issues below list these and the other open
-points.
+This version is not released as 1.0. Every unit except abt_bufm passes
+layout sign-off at the layout sizes (abt_egate as its four parts), with
+no pin past the slew or load limit. abt_bufm met hold after clock tree
+synthesis and global routing, but its detailed routing has not been run to
+the end. Five of the passing layouts are from earlier versions with the
+same RTL and settings, and `make pnr` has not been run whole on this
+version. The known issues below list these and the other open points.
 
 ```
              +-------------------- eth-to-radio path ---------------------+
@@ -168,7 +166,7 @@ they set one.
 | Parse rate, back-to-back minimum frames | one frame every 8.00 cycles (Ethernet), 10.00 (radio) | 8 and 10 | `make test` (parse_eth_rate, parse_radio_rate) |
 | Line and branch coverage of `rtl/` (215 tests, 16 exclusions with reasons) | 99.8% of lines (3,419 of 3,425), 99.3% of branches (1,475 of 1,486); every unit at least 99.5% of lines and 97.8% of branches | 90% each | `make coverage` |
 | Test-plan cover points and checker cover properties (same run) | 76 of 76 and 6 of 6 hit | all | `make coverage` |
-| Full-size synthesis, ASAP7, slow corner, 2.778 ns, before placement | 447,797 cells, 56 macros, worst slack +981.0 ps, TNS 0, on `2569fa5`, before bufm and egate were cut down (see the unit rows), and not run since | 360 MHz | `make synth` |
+| Full-size synthesis, ASAP7, slow corner, 2.778 ns, before placement | 332,804 cells, 56 macros, worst slack +854.6 ps, TNS 0, on `e680815` (the RTL of this version) | 360 MHz | `make synth` |
 | abt_egate alone, gate list in RAM with the two-level lookup | 54,607 cells, 6 macros, worst slack +770.7 ps, TNS 0, on `a35bc26` | 360 MHz | `bash syn/run_synth.sh abt_egate` |
 | abt_egate's four layout parts alone, full size | `abt_egate_gcl` 30,451 cells, 3 macros, +912.4 ps, on `a35bc26`; `abt_egate_queue` 6,178 cells, 3 macros, +1,022.0 ps; `abt_egate_select` 8,651 cells, +1,112.8 ps; `abt_egate_tx` 13,930 cells, +1,406.9 ps, these three on `814970c`, whose RTL of them is that of this version; TNS 0 in each | 360 MHz | `bash syn/run_synth.sh abt_egate_<part>` |
 | abt_bufm alone, full size and layout sizes | 19,495 cells, 19 macros, +1,272.9 ps; 20,188 cells, 9 macros, +1,311.6 ps, TNS 0, on `0112e71`, before the commit queue replaced the commit FIFO (it adds one macro) | 360 MHz | `bash syn/run_synth.sh abt_bufm [LAYOUT_SIZES=1]` |
@@ -183,7 +181,7 @@ they set one.
 | Hold unit, 0.95, 1.95, 0.95 and 0.95 turns each applied as soon as ready rises, ten turn steps, a 2 ms step with a frame every 10 cycles | every frame released once and in S order; ready again at most 11,189 cycles after a step event (bound 12,000) | | `make test` (hold_ahead_steps, hold_turn_run, hold_giant_traffic) |
 | Committed frames behind a stalled next unit, minimum frames at line rate for 8,000 to 10,000 cycles | 1,106 to 1,153 frames queued, none dropped, all committed once and in order; commit port one frame every 3.01 cycles (worst 4) | no no-buffer drop within quota, a frame every 8 cycles | `make test` (bufm_commit_hold, bufm_rate) |
 | Egress with a MAC sink paced at exactly 10 Gb/s, back-to-back 60-byte frames from seq and hold | 24.194 cycles a frame, no idle cycle | line rate | `make test` (egate_line_rate) |
-| Layout, unit by unit at the layout sizes (NumCells 512, NumSlots 2048, NumStreams 16; seq at 256 streams), egate in four parts, WC / BC with extracted parasitics, on `f8cecf4` (the RTL of these units in this version) | Meet the pass rule, every net routed, no router DRC violation, no slew or load violation: abt_tbase (18,016 cells) setup +1,397.3 / +1,848.9 ps, hold +56.8 / +22.2 ps; abt_parse (12,894 cells) setup +1,504.0 / +1,890.8 ps, hold +70.9 / +38.5 ps; abt_seq (30,366 cells, 4 macros) setup +1,033.8 / +1,611.6 ps, hold +80.0 / +35.6 ps; abt_egate_tx (15,555 cells) setup +923.5 / +1,477.8 ps, hold +87.8 / +42.8 ps. abt_csr (22,798 cells, on `c19b821`, second attempt with a 10% slew and load margin in its repair) setup +1,100.0 / +1,791.7 ps, hold +68.3 / +30.0 ps. abt_stamp (19,510 cells, 1 macro, on `0112e71`, before the slew check) routed with no DRC violation, setup +1,305.4 / +1,494.1 ps, hold -0.6 / -12.6 ps, its best of two runs. abt_bufm stopped in the floorplan, abt_egate_select in CTS (hold repair at its buffer limit, -59.8 ps left). abt_hold, abt_egate_gcl and abt_egate_queue not laid out | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr` (`bash syn/run_pnr.sh <unit>`) |
+| Layout, unit by unit at the layout sizes (NumCells 512, NumSlots 2048, NumStreams 16; seq at 256 streams), egate in four parts, WC / BC with extracted parasitics, each on the RTL and settings of this version (versions in `syn/README.md`) | Meet the pass rule, every net routed, no router DRC violation, no slew or load violation: abt_tbase (18,016 cells) setup +1,397.3 / +1,848.9 ps, hold +56.8 / +22.2 ps; abt_parse (12,894 cells) +1,504.0 / +1,890.8, +70.9 / +38.5; abt_seq (30,366 cells, 4 macros) +1,033.8 / +1,611.6, +80.0 / +35.6; abt_csr (22,798 cells) +1,100.0 / +1,791.7, +68.3 / +30.0; abt_stamp (18,742 cells, 1 macro) +1,314.3 / +1,525.3, +74.6 / +33.7; abt_hold (39,097 cells, 5 macros) +940.6 / +1,663.7, +53.2 / +17.9; `abt_egate_gcl` (34,162 cells, 3 macros) +117.1 / +1,164.5, +72.5 / +32.1; `abt_egate_queue` (8,575 cells, 3 macros) +595.6 / +1,153.6, +101.8 / +46.8; `abt_egate_select` (12,114 cells) +1,030.0 / +1,363.4, +47.1 / +24.7; `abt_egate_tx` (15,555 cells) +923.5 / +1,477.8, +87.8 / +42.8. abt_bufm met hold after CTS and global routing, detailed routing not finished | every net routed, no DRC violation, no negative slack at WC and BC | `bash syn/run_pnr.sh <unit>` (`make pnr` runs all eleven) |
 | abt_top at the layout sizes, synthesized, on `a35bc26` (the RTL of this version) | 200,564 cells, 32 of them macros, 12 minutes, 0.8 GB | | `make gates` |
 | Gate level, reset from X (netlist in Icarus): control outputs known from the third reset cycle, ingress and APB held | 824 checks passed, 56 cycles, on `a35bc26` | every control output known | `make gates` |
 | Gate level, one-block test with traffic both ways (netlist in Verilator) | 43 checks passed, 2,892 cycles, the same as the RTL, on `a35bc26` | passes one top-level test | `make gates` |
@@ -217,8 +215,11 @@ These stand as of this version. Each is a line and a reason.
 - Changing a class reservation while the direction holds cells can leave more than 1,901 cells charged, so a frame within its quota can then find no cell and be dropped as no buffer until the direction drains. The register map states this outcome and says to change reservations only while the direction is idle, and the RTL does not enforce it. e2r_reserve_change and r2e_reserve_change check the outcome, and the bufm checker's reserve properties are off from such a change until every cell is free again.
 - Outside e2r_quota_exact, the top-level scoreboard marks frames near their quota as possibly refused with an 8-cell margin, so admission over quota is checked exactly only in that test, with `m_radio` stopped. The hold model also counts frames that the quota may refuse in its slot counts and largest admitted release time.
 - Unless a test sets `step_checks`, the scoreboard does not check the release of a held frame due within one step size after a forward step.
-- `make pnr` signs off four units of eight, abt_tbase, abt_parse, abt_csr and abt_seq, and the part `abt_egate_tx` of egate, on this version's RTL. Its pass rule also fails a unit with any pin past the library's slew or load limit. abt_csr met it at its second attempt, with its repair aimed 10% inside the slew and load limits, after the first left 14 pins up to 6.2 ps past the slew limit. abt_stamp (on `0112e71`, before the slew check) is routed with no DRC violation but misses hold after two runs: -0.6 ps at WC and -12.6 ps at BC at best, and -1.2 and -13.7 ps with a 25 ps margin in the flow's hold repair, so the miss stands. Both runs fail on two paths into the write data of its link RAM, whose macro clock came out later than the repair estimated. `config.mk` now aims the repair 50 ps higher at macro pins, which was run only up to global routing on stamp. abt_bufm (`71ae3b6`) stopped in the floorplan on a power-grid channel between its macros (fixed in `config.mk` with a 5 um halo, not laid out since). `abt_egate_select` (`808ed69`) stopped in CTS when the hold repair reached the flow's buffer limit with -59.8 ps left on a flop loaded straight from an input port. abt_hold, `abt_egate_gcl` and `abt_egate_queue` have not been laid out. abt_top whole at the layout sizes synthesized to 223,939 cells on `333f0e8` and was too large to start.
-- The full-size `make synth` figures (447,797 cells) were measured on `2569fa5`. The RTL of tbase, csr, bufm, hold, egate, abt_top and the RAM wrapper has changed since, and they have not been measured again.
+- `make pnr` fails on abt_bufm. Its layout on `2bc8199` (40% core, `clk` fixed at the middle of the bottom edge, hold buffer limit 50%) met hold after CTS with 15,365 hold buffers and after global routing, with worst setup +553.4 ps at WC and no slew or load violation, but its detailed routing needs about 17 GB and was ended for lack of memory at 40% of its first pass, so it has no routed database, DRC count or extracted slack. The other ten designs meet the pass rule, each in its own `bash syn/run_pnr.sh` run with one to four cores, and plain `make pnr` (four cores, one design after another) has not been run whole on this version.
+- The layouts of abt_tbase, abt_parse, abt_seq and `abt_egate_tx` (on `f8cecf4`) and of abt_csr (on `c19b821`) were read by the earlier pass rule, without the checks for unclocked or unconstrained endpoints, missing port delays and nets without extracted parasitics. Their RTL and settings are unchanged, and those checks pass on their synthesized layout-size netlists, but the layouts have not been run again.
+- Detailed routing of abt_hold peaks at about 18 GB, so `make pnr` must run alone on a machine of 24 GB.
+- The minimum input delay of 56 ps is taken from the ideal clock, while a unit's flops are clocked 175 to 450 ps later at WC, so the hold repair pads nearly every input path: 10,303 buffers in abt_hold and 15,365 in abt_bufm. These chains cost setup slack on the same paths, and `abt_egate_gcl` has only +117.1 ps of setup slack at WC, on a path from `csr_qbv_ctl` through about 14 hold buffers into its run table.
+- abt_reset_sync and the glue logic of abt_top and abt_egate (four AND gates) are in no layout run (`make pnr` checks that every other module of `rtl/abt_top.f` is).
 - While a change is pending, a frame that starts before the switch must also fit the running list, so a window that spans the switch (open at the end of the running list and at the start of the new one) is not used across the switch. Such a frame starts at the switch instead.
 - The gate model's check of frames chosen before a request (`judge_from_request`) takes a frame that arrived before a request as chosen before it, so it can flag a frame that was chosen after the request and rightly runs past the switch. The egate and gate tests that set it pass, and gates_moved_random leaves it off because its random traffic met such a false failure.
 - The top-level board bounds a held frame's time from commit to its first beat by MAX_HOLD plus a slot, which counts time spent behind a closed gate and a backlog of its class. gates_moved_random therefore sends no held frames.

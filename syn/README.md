@@ -37,27 +37,28 @@ A path through a high-fanout net often shows a chain of BUFx2 cells, each drivin
 
 ## Results
 
-Measured with `make synth` on the RTL of commit `2569fa5` (2026-12-20), at the slow corner before placement. Here and below, a run's version is the last commit that changed the RTL it read, which for a unit run means the unit's own files, the packages and the wrappers it instantiates. Slack is in picoseconds. The run took 48 minutes on a machine shared with simulations. The RTL of tbase, csr, bufm, hold, egate, abt_top and the RAM wrapper has changed since, and `make synth` has not been run on it.
+Measured with `make synth` on `e680815`, whose RTL was last changed in `a35bc26` (2026-12-22) and is that of this version, at the slow corner before placement. Here and below, a run's version is the last commit that changed the RTL it read, which for a unit run means the unit's own files, the packages and the wrappers it instantiates. Slack is in picoseconds. The run took 16 minutes with `NUM_CORES=2` and peaked at 1.3 GB.
 
 | Design | Cells | Macros | Worst slack | TNS | Failing endpoints |
 |---|---|---|---|---|---|
-| `abt_top` | 447,797 | 56 | +981.0 | 0 | 0 |
+| `abt_top` | 332,804 | 56 | +854.6 | 0 | 0 |
 
 Worst path into each unit of the full design, from the same run:
 
 | Unit | Endpoints | Worst slack | Worst path |
 |---|---|---|---|
-| (outputs) | 266 | +981.0 | egress ready FIFO pointer to `m_eth_tdata` |
-| u_csr | 2,723 | +981.8 | `penable` to a drop counter of `u_counters` |
-| u_e2r_bufm | 9,249 | +1,038.7 | read row register to the data RAM address |
-| u_egate | 18,703 | +1,125.6 | csr's cycle time to the run table's slot register |
-| u_seq | 3,903 | +1,130.8 | state RAM read data to the scrub's age compare |
-| u_hold | 5,850 | +1,135.9 | next RAM read data to a sorter entry |
-| u_tbase | 2,266 | +1,116.3 | slew adjustment to the increment |
-| u_r2e_bufm | 10,492 | +1,208.0 | free list valid to the admission action |
-| u_e2r_parse | 17,879 | +1,229.8 | CAM lookup key to a group result |
-| u_r2e_parse | 2,260 | +1,715.3 | header register to the frame-end stage |
-| u_stamp | 6,791 | +1,700.2 | trailer preparation to the sequence counter flops |
+| (outputs) | 266 | +948.4 | egress ready FIFO read pointer to `m_eth_tdata` |
+| u_csr | 2,722 | +854.6 | `penable` to the SEQ_GAP counter in `u_counters` |
+| u_e2r_bufm | 4,109 | +1,239.8 | `u_admit.u_end_fifo` count to `u_admit.apply_reserve_q` |
+| u_e2r_parse | 17,879 | +1,277.3 | CAM lookup key to a group result |
+| u_egate | 8,416 | +1,042.0 | `u_select.ahead_q` to `u_select.total_q` |
+| u_hold | 5,842 | +1,095.2 | next RAM read data to a sorter entry |
+| u_r2e_bufm | 4,291 | +1,201.1 | `u_admit.u_end_fifo` count to `u_admit.apply_action_q` |
+| u_r2e_parse | 2,260 | +1,607.9 | header register to the frame-end stage |
+| u_reset_sync | 2 | +2,648.8 | first to second synchronizer flop |
+| u_seq | 3,903 | +1,098.4 | state RAM read data to the scrub's age compare |
+| u_stamp | 6,791 | +1,705.8 | trailer preparation to the sequence counter flops |
+| u_tbase | 2,351 | +1,154.3 | `slew_rate_q` to `slew_low_q` |
 
 `bash syn/run_synth.sh <unit>` gives the same report for one unit alone. The table gives such runs, each on the version in its row, and the total negative slack was 0 in every one. The RTL of bufm and hold has changed since their runs.
 
@@ -70,7 +71,7 @@ Worst path into each unit of the full design, from the same run:
 
 ## Layout
 
-`make pnr` lays the design out with the stock OpenROAD flow in `$FLOW_HOME`, from the same `config.mk` and `constraints.sdc` as synthesis. On this machine the flow needs about 18 GB for 60,000 cells and an hour on 8 cores for 30,000, so the full block (see the synthesis results above) cannot be laid out whole. abt_top therefore has three size parameters, with the full sizes as defaults, and `LAYOUT_SIZES=1` sets them for every layout and gate-level build.
+`make pnr` lays the design out with the stock OpenROAD flow in `$FLOW_HOME`, from the same `config.mk` and `constraints.sdc` as synthesis. On this machine detailed routing needs 4 to 18 GB for one unit of 9,000 to 40,000 cells, and a unit of 30,000 cells takes two to three hours on two cores, so the full block (see the synthesis results above) cannot be laid out whole. abt_top therefore has three size parameters, with the full sizes as defaults, and `LAYOUT_SIZES=1` sets them for every layout and gate-level build.
 
 | Parameter | Full size | Layout build |
 |---|---|---|
@@ -80,13 +81,35 @@ Worst path into each unit of the full design, from the same run:
 
 The wheel keeps its 2,048 slots because the slot table is one 2048x39 macro at either size, and fewer slots would also force smaller hold range reset values. 512 cells keep every cell-indexed RAM above 4,096 bits, so they stay macros instead of turning into flops.
 
-Even so, abt_top at these sizes synthesizes to about 200,000 cells (see the gate-level results). Most of the logic does not scale with the three sizes: egate's per-class gate datapaths, the CAM's compare logic and the wide datapath registers. So `make pnr` lays the block out unit by unit, each unit at the layout sizes from the same config and SDC. `bash syn/run_pnr.sh abt_stamp` lays out one unit in `build/pnr-stamp/`, and `make pnr` runs every design in `PNR_UNITS`. The script copies `rtl/` and `syn/` into the build folder first, because the flow reads the config again at every step. A design that contains a 2048x39 macro (stamp, hold, bufm, egate and `abt_egate_queue`) has its core filled to 12% only, because that macro is 167 um tall. The others are filled to 40%, which keeps their wires short. `LAYOUT_SIZES=1` reaches a unit run through `VERILOG_TOP_PARAMS`, and slang sets the parameters that the unit has and ignores the others. abt_seq keeps all 256 streams in its layout run, because at 16 streams its state RAM falls under the macro size and goes into flops, which makes the unit larger than at full size. The flow repairs hold twice before detailed routing, after CTS and after global routing, on estimated parasitics. It aims 25 ps above zero (`HOLD_SLACK_MARGIN`), and 75 ps at the input pins of a macro. CTS gives the macros their own clock branch and balances it with delay buffers against the register clock latency as estimated. In abt_stamp the estimate put that latency about 50 ps too high, because the extracted wires at the root of the register tree are faster than estimated. The macro clock therefore arrives later than planned, and hold into the macro pins came out 40 to 62 ps worse after extraction than the repair saw, while paths into flops and ports lost at most 12 ps. So `macro_hold_on.tcl` puts a hold uncertainty of `MACRO_HOLD_MARGIN` (50 ps) on every macro clock pin before each of the two repairs, and `macro_hold_off.tcl` removes it before the stage writes its SDC. The final SDC and the sign-off figures use the constraints of `constraints.sdc` unchanged. Note that the flow writes its reference SDC `updated_clks.sdc` before the hook runs, so that file keeps the uncertainty. For abt_csr the flow's slew and load repair aims 10% inside the limits (`SLEW_MARGIN` and `CAP_MARGIN` in `config.mk`), because its first run under the slew check left 14 input pins up to 6.2 ps past the 320 ps slew limit after extraction.
+Even so, abt_top at these sizes synthesizes to about 200,000 cells (see the gate-level results). Most of the logic does not scale with the three sizes: egate's per-class gate datapaths, the CAM's compare logic and the wide datapath registers. So `make pnr` lays the block out unit by unit, each unit at the layout sizes from the same config and SDC. `bash syn/run_pnr.sh abt_stamp` lays out one unit in `build/pnr-stamp/`, and `make pnr` runs every design in `PNR_UNITS`, one after another. The script copies `rtl/` and `syn/` into the build folder first, because the flow reads the config again at every step. `LAYOUT_SIZES=1` reaches a unit run through `VERILOG_TOP_PARAMS`, and slang sets the parameters that the unit has and ignores the others. abt_seq keeps all 256 streams in its layout run, because at 16 streams its state RAM falls under the macro size and goes into flops, which makes the unit larger than at full size.
 
-When the flow is done, the script reads its final report, the router's DRC report and log, and the figures that `pnr_report.tcl` takes from the final database with the extracted parasitics. It stops if any of these or any section in them is missing. A unit passes when every signal net is routed, the router leaves no DRC violation, neither setup nor hold slack is negative at the WC or the BC corner, and no net is past the max slew or max capacitance limit, in the final report or on the extracted parasitics. The final report gives these counts in its `max slew violation count` and `max cap violation count` lines, and `pnr_report.tcl` counts them again after reading the parasitics (its `limits` line). We fail a unit on them because the slack of a net past either limit is extrapolated beyond the library tables.
+Before the layouts, `make pnr` runs `bash syn/run_pnr.sh --cover` on the list. It fails if a module of `rtl/abt_top.f` is not contained in one of the designs. Only the glue of abt_top, its reset synchronizer `abt_reset_sync` (two flops) and the glue of abt_egate are in no layout run.
+
+### Floorplan
+
+Every unit is placed in a core filled to 40%. The 2048x39 macro is 167 um tall, and a square core at 40% is taller than that for hold (five of them) and bufm. stamp has only one, so its core has an aspect ratio of 3 (height over width), and `abt_egate_queue`, which is nearly all macro area, has 1.2. A larger core does not help these units. At the 12% that they once had, the dies were 300 to 540 um wide, the register clock arrived up to 670 ps after the clock port at WC, and detailed routing took 9 GB for a unit of 6,000 cells. bufm's macros get a 5 um halo, because with 2 um the macro placer leaves a 1 um channel between them that the power grid cannot fill. The pin placer put bufm's `clk` in a corner of the die, so `clock_pin_bottom.tcl` fixes it at the middle of the bottom edge, nearer the root of the register tree.
+
+### Hold at the input ports
+
+The minimum input delay of 56 ps is measured from the ideal clock edge at the port, while the clock reaches a unit's flops after the insertion delay of its tree (about 175 ps at WC in `abt_egate_select`, 320 to 450 ps in the larger units). Every flop that captures an input port through a few gates therefore needs a hold chain after CTS, and the flow's repair after CTS adds most of a unit's hold buffers there: 2,557 in `abt_egate_select`, 3,853 in `abt_egate_gcl` and 10,303 in abt_hold, for example. In the assembled chip the neighbour's flop is clocked by the same tree, so most of these chains would not be needed, but the unit runs are signed off against the constraints as they stand. Where the chains need more buffers than the repair's default limit of 20% of the instances, `hold_buffer_limit.tcl` wraps the flow's repair helper to pass a higher `-max_buffer_percent` (`HOLD_BUFFER_PERCENT`: 40% for `abt_egate_select` and abt_hold, 50% for bufm). `abt_egate_select` also clusters up to 70 sinks per leaf buffer, which takes one branch level out of its clock tree and about 400 buffers out of its repair. Note that the chains on input paths also cost setup slack. In `abt_egate_gcl` the worst setup path (+117 ps at WC) runs from `csr_qbv_ctl` through about 14 hold buffers into the run table.
+
+The flow repairs hold twice before detailed routing, after CTS and after global routing, on estimated parasitics. It aims 25 ps above zero (`HOLD_SLACK_MARGIN`), and 75 ps at the input pins of a macro. CTS gives the macros their own clock branch and balances it with delay buffers against the register clock latency as estimated. In an earlier layout of abt_stamp the estimate put that latency about 50 ps too high, so the macro clock arrived later than planned, and hold into the macro pins came out 40 to 62 ps worse after extraction than the repair saw. So `macro_hold_on.tcl` puts a hold uncertainty of `MACRO_HOLD_MARGIN` (50 ps) on every macro clock pin before each of the two repairs (`hold_buffer_limit.tcl` sources it), and `macro_hold_off.tcl` removes it before the stage writes its SDC. Note that the flow writes its reference SDC `updated_clks.sdc` before the hook runs, so that file keeps the uncertainty. For abt_csr the flow's slew and load repair aims 10% inside the limits (`SLEW_MARGIN` and `CAP_MARGIN`), because its first run under the slew check left 14 input pins up to 6.2 ps past the 320 ps slew limit after extraction.
+
+### Pass rule
+
+When the flow is done, the script reads its final report, the router's DRC report and log, and the figures that `pnr_report.tcl` takes from the final database with the extracted parasitics. It stops if any of these or any section in them is missing, and a figure that is not a plain number fails the unit. `pnr_report.tcl` times the layout against the build's own copy of `constraints.sdc`, not the SDC that the flow wrote, so nothing that a step or hook changed on the way reaches the figures. A unit passes when:
+
+- every signal net is routed and the router leaves no DRC violation,
+- neither setup nor hold slack is negative at the WC or the BC corner,
+- no net is past the max slew or max capacitance limit, in the final report or on the extracted parasitics,
+- OpenSTA's timing checks find no unclocked register, unconstrained endpoint or other constraint problem, and every port but `clk` has its own minimum and maximum delay on both edges,
+- every driver with a load has extracted parasitics for all its loads.
+
+We fail a unit on slew and load because the slack of a net past either limit is extrapolated beyond the library tables, and on a missing delay or parasitic because such a path would drop out of the timing or be timed with pin loads alone.
 
 ### abt_egate in parts
 
-abt_egate alone has more than 50,000 cells (see the unit synthesis above), too many for one layout run here, so `make pnr` lays it out as the four submodules that it instantiates. Each part is laid out from the same config and SDC and must meet the same sign-off rule as a unit. `bash syn/run_pnr.sh abt_egate_gcl` lays out the gate list in `build/pnr-egate_gcl/`, and `run_synth.sh` takes a submodule the same way. A submodule run reads the packages, `rtl/common/` and every file of its unit, which is named by the first two parts of the module name (`abt_egate` here), and makes the submodule the top. `LAYOUT_SIZES=1` reaches `abt_egate_queue` and `abt_egate_select` through their own `NumCells`. The queue holds three 2048x39 macros, so its core is filled to 12%. At 40% it would be about 165 um on a side. The gate list's tallest macro is the 84 um 256x256, and the gate list fits at 40%.
+abt_egate alone has more than 50,000 cells (see the unit synthesis above), too many for one layout run here, so `make pnr` lays it out as the four submodules that it instantiates. Each part is laid out from the same config and SDC and must meet the same pass rule as a unit. `bash syn/run_pnr.sh abt_egate_gcl` lays out the gate list in `build/pnr-egate_gcl/`, and `run_synth.sh` takes a submodule the same way. A submodule run reads the packages, `rtl/common/` and every file of its unit, which is named by the first two parts of the module name (`abt_egate` here), and makes the submodule the top. `LAYOUT_SIZES=1` reaches `abt_egate_queue` and `abt_egate_select` through their own `NumCells`.
 
 The hierarchy is shown below with the figures of each module synthesized alone (`bash syn/run_synth.sh <module>`, full size, slack in picoseconds at the slow corner), all on `814970c` (2026-12-21) except `abt_egate_gcl`, which was run again on `a35bc26` (2026-12-22) after its settled output changed. The RTL of the other modules is unchanged since `814970c`. No run had a failing endpoint.
 
@@ -125,30 +148,27 @@ The layout build does not contain the 14 2048x39 data macros per direction and t
 
 ### Results
 
-Every run below was made with `bash syn/run_pnr.sh <unit>` on the version in its row. Slack is in picoseconds from the extracted parasitics of the final database, and the total negative slack was 0 wherever none is given.
+Every run below was made with `bash syn/run_pnr.sh <unit>` and the `NUM_CORES` in its row, on the version in its row, whose RTL and settings of that unit are those of this version. Slack is in picoseconds from the extracted parasitics of the final database, the total negative slack was 0 in every run, and no run had an unrouted net, a router DRC violation or a net past the slew or load limit. `make pnr` itself, which runs the eleven designs one after another with `NUM_CORES=4`, has not been run whole on this version.
 
-Four units and one part of abt_egate meet the pass rule, slew and load check included, all at 40% core utilization. tbase, parse, seq and `abt_egate_tx` were laid out on `f8cecf4` (2026-12-21), whose RTL of these units is that of this version, with `NUM_CORES=2` (3 for seq), side by side with csr's first run on 8 cores. tbase, parse and `abt_egate_tx` took 68, 64 and 71 minutes. The seq run was stopped in detailed routing to free memory and its routing was started again from the same run's global route (`NUM_CORES=4`), about 84 minutes of flow in all. seq keeps its 256 streams, with its state RAM in four 256x32 macros.
-
-| Unit | RTL | Standard cells | Macros | Standard cell area | Die area | Signal nets, unrouted | Router DRC violations | Slew, load violations | Setup WC | Setup BC | Hold WC | Hold BC |
+| Design | Version | Cores | Flow time | Standard cells | Macros | Standard cell area | Die area | Signal nets | Setup WC | Setup BC | Hold WC | Hold BC |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
-| `abt_tbase` | `f8cecf4` | 18,016 | 0 | 2,447 um² | 5,735 um² | 20,688, 0 | 0 | 0, 0 | +1,397.3 | +1,848.9 | +56.8 | +22.2 |
-| `abt_parse` | `f8cecf4` | 12,894 | 0 | 1,837 um² | 4,409 um² | 13,175, 0 | 0 | 0, 0 | +1,504.0 | +1,890.8 | +70.9 | +38.5 |
-| `abt_seq` | `f8cecf4` | 30,366 | 4 (256x32) | 4,176 um² | 13,455 um² | 31,154, 0 | 0 | 0, 0 | +1,033.8 | +1,611.6 | +80.0 | +35.6 |
-| `abt_egate_tx` | `f8cecf4` | 15,555 | 0 | 2,086 um² | 5,025 um² | 16,202, 0 | 0 | 0, 0 | +923.5 | +1,477.8 | +87.8 | +42.8 |
-| `abt_csr` | `c19b821` | 22,798 | 0 | 2,918 um² | 6,514 um² | 25,962, 0 | 0 | 0, 0 | +1,100.0 | +1,791.7 | +68.3 | +30.0 |
+| `abt_tbase` | `f8cecf4` | 2 | 68 min | 18,016 | 0 | 2,447 um² | 5,735 um² | 20,688 | +1,397.3 | +1,848.9 | +56.8 | +22.2 |
+| `abt_parse` | `f8cecf4` | 2 | 64 min | 12,894 | 0 | 1,837 um² | 4,409 um² | 13,175 | +1,504.0 | +1,890.8 | +70.9 | +38.5 |
+| `abt_seq` | `f8cecf4` | 3, then 4 | 84 min | 30,366 | 4 (256x32) | 4,176 um² | 13,455 um² | 31,154 | +1,033.8 | +1,611.6 | +80.0 | +35.6 |
+| `abt_csr` | `c19b821` | 4 | 43 min | 22,798 | 0 | 2,918 um² | 6,514 um² | 25,962 | +1,100.0 | +1,791.7 | +68.3 | +30.0 |
+| `abt_egate_tx` | `f8cecf4` | 2 | 71 min | 15,555 | 0 | 2,086 um² | 5,025 um² | 16,202 | +923.5 | +1,477.8 | +87.8 | +42.8 |
+| `abt_egate_gcl` | `e680815` | 2 | 151 min | 34,162 | 3 (two 256x32, one 256x256) | 4,500 um² | 19,562 um² | 37,489 | +117.1 | +1,164.5 | +72.5 | +32.1 |
+| `abt_egate_queue` | `0b7468e` | 1 | 106 min | 8,575 | 3 (2048x39) | 1,009 um² | 28,038 um² | 9,552 | +595.6 | +1,153.6 | +101.8 | +46.8 |
+| `abt_egate_select` | `2bda220` | 1 | 58 min | 12,114 | 0 | 1,453 um² | 3,205 um² | 14,198 | +1,030.0 | +1,363.4 | +47.1 | +24.7 |
+| `abt_hold` | `1816384` | 2 | 165 min | 39,097 | 5 (2048x39) | 5,266 um² | 54,225 um² | 42,960 | +940.6 | +1,663.7 | +53.2 | +17.9 |
+| `abt_stamp` | `492e989` | 2 | 153 min | 18,742 | 1 (2048x39) | 2,532 um² | 14,729 um² | 19,503 | +1,314.3 | +1,525.3 | +74.6 | +33.7 |
+| `abt_bufm` | `2bc8199` | 2 | not finished | | 10 (six 2048x39, four 256x256) | | | | | | | |
 
-abt_csr meets it at the second attempt, with the 10% slew and load margin of its repair, on `c19b821` (2026-12-21), whose RTL is that of this version, with `NUM_CORES=4`, in 43 minutes. Its first run on `f8cecf4` without that margin routed with no DRC violation and positive slack (22,797 cells, setup +1,099.1 / +1,794.2 ps, hold +68.7 / +30.5 ps), but left 14 input pins up to 6.2 ps past the 320 ps slew limit, so it missed.
+The versions are those of the runs. The RTL of every unit in the table is that of this version, and so are its settings in `config.mk`, with one exception in name only: abt_hold ran with a copy of `hold_buffer_limit.tcl` under another name and variable, which passed the same limit to the same repair. The runs on `f8cecf4` and `c19b821` (tbase, parse, seq, csr and `abt_egate_tx`) were read by the earlier pass rule, which had the routing, DRC, slack and slew and load checks but not the constraint, port-delay and parasitic checks. They have not been laid out again. OpenSTA's constraint and port-delay checks found no problem on the synthesized layout-size netlists of these five units. The other five layouts were read by the present `pnr_report.tcl`, with every check of the pass rule. `abt_egate_select` was laid out again on `2631c36`, whose select settings are those of `2bda220`, and gave exactly the same figures under the present rule.
 
-abt_stamp went through the whole flow twice on `0112e71` (2026-12-20), before the slew and load check, and misses sign-off on hold both times. Every net is routed and the router left no DRC violation, but hold slack is negative at both corners. The first run had no hold margin (`NUM_CORES=3`, 145 minutes). The second ran with the 25 ps margin of `config.mk` (`NUM_CORES=4`, 188 minutes, on a machine shared with simulations) and came out slightly worse, so the margin of the flow's repair, which works on estimated parasitics, does not reach the paths that fail after extraction. Both runs fail on the same two paths, from `enqueue_cell_q[10]` and `enqueue_cell_q[0]` through one inverter into the write data pins `wd_in[10]` and `wd_in[0]` of the queue link RAM. After global routing the repair saw them at +27 ps at BC, above its margin. The extra margin at macro pins comes from this analysis. Running only CTS and global routing with it, from the placement of the second run, added 20 hold buffers and put every macro pin at +75.6 ps or more at BC on estimated parasitics. Detailed routing and extraction have not been run with it, so the miss stands with the first run's figures as the best.
+Memory was short while several units routed at once, so the routers of some runs were paused or ended and restarted. Their flow times include the pauses: stamp waited about 90 minutes and hold about 8. The detailed routing of seq and of the second select run was started again from the same run's global route. Detailed routing peaked at about 18 GB for abt_hold, 17 GB for abt_bufm, 12 GB for `abt_egate_gcl` and 9 GB for `abt_egate_queue`, so on a machine of 24 GB `make pnr` must run alone.
 
-| Unit | Run | Standard cells | Macros | Standard cell area | Die area | Signal nets, unrouted | Router DRC violations | Setup WC | Setup BC | Hold WC | Hold BC |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| `abt_stamp` | no margin | 19,510 | 1 (2048x39) | 2,598 um² | 48,126 um² | 20,254, 0 | 0 | +1,305.4 | +1,494.1 | -0.6 (TNS -0.6) | -12.6 (TNS -25.1) |
-| `abt_stamp` | 25 ps margin | 19,954 | 1 (2048x39) | 2,631 um² | 48,126 um² | 20,698, 0 | 0 | +1,306.3 | +1,494.7 | -1.2 (TNS -1.2) | -13.7 (TNS -25.4) |
-
-Two more runs stopped before routing. abt_bufm, on `71ae3b6` (2026-12-21), stopped in the floorplan, because with the 2 um halo the macro placer left a 1 um channel between its macros that the power grid could not fill. A floorplan with a 5 um halo completed, and `config.mk` now gives bufm that halo, but the unit has not been laid out with it. `abt_egate_select`, on `808ed69` (2026-12-20), stopped in CTS. Its hold repair found 1,059 failing endpoints, at worst -119.9 ps on the asynchronous reset pin of a flop, which a unit run feeds from the `rst_n` port. The repair inserted 2,245 buffers, reached the flow's buffer limit and stopped with -59.8 ps left at `local_q[31]`, a flop loaded straight from the `tbase_local_time` port. The 56 ps minimum input delay is referenced to the clock at the port, while the flops' clock arrives later, so such paths need long hold chains. Which endpoints made up the rest was not analysed. This is the first attempt at that part.
-
-abt_hold and the parts `abt_egate_gcl` and `abt_egate_queue` have not been laid out. Their synthesis figures are given above.
+abt_bufm misses. Its run on `2bc8199` met hold after CTS with 15,365 hold buffers (worst setup +690.7 ps at WC) and after global routing with 276 more (worst setup +553.4 ps), with no slew, load or fanout violation. Its detailed routing was ended for lack of memory at 40% of its first pass, so it has no routed database and no extracted figures. On its first attempt in this version, with the earlier 12% core, it stopped in CTS at the repair's buffer limit with -547 ps of hold slack left.
 
 ## Gate-level simulation
 
