@@ -220,6 +220,7 @@ These stand as of this version. Each is a line and a reason.
 - Detailed routing of abt_hold peaks at about 18 GB, so `make pnr` must run alone on a machine of 24 GB.
 - The minimum input delay of 56 ps is taken from the ideal clock, while a unit's flops are clocked 175 to 450 ps later at WC, so the hold repair pads nearly every input path: 10,303 buffers in abt_hold and 15,365 in abt_bufm. These chains cost setup slack on the same paths, and `abt_egate_gcl` has only +117.1 ps of setup slack at WC, on a path from `csr_qbv_ctl` through about 14 hold buffers into its run table.
 - abt_reset_sync and the glue logic of abt_top and abt_egate (four AND gates) are in no layout run (`make pnr` checks that every other module of `rtl/abt_top.f` is).
+- The fakeram macros have one Liberty file, used at both corners, so macro timing is the same at WC and BC, and the ports of a unit run have no driving cell or load in `constraints.sdc`.
 - While a change is pending, a frame that starts before the switch must also fit the running list, so a window that spans the switch (open at the end of the running list and at the start of the new one) is not used across the switch. Such a frame starts at the switch instead.
 - The gate model's check of frames chosen before a request (`judge_from_request`) takes a frame that arrived before a request as chosen before it, so it can flag a frame that was chosen after the request and rightly runs past the switch. The egate and gate tests that set it pass, and gates_moved_random leaves it off because its random traffic met such a false failure.
 - The top-level board bounds a held frame's time from commit to its first beat by MAX_HOLD plus a slot, which counts time spent behind a closed gate and a backlog of its class. gates_moved_random therefore sends no held frames.
