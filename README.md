@@ -215,7 +215,7 @@ These stand as of this version. Each is a line and a reason.
 - Changing a class reservation while the direction holds cells can leave more than 1,901 cells charged, so a frame within its quota can then find no cell and be dropped as no buffer until the direction drains. The register map states this outcome and says to change reservations only while the direction is idle, and the RTL does not enforce it. e2r_reserve_change and r2e_reserve_change check the outcome, and the bufm checker's reserve properties are off from such a change until every cell is free again.
 - Outside e2r_quota_exact, the top-level scoreboard marks frames near their quota as possibly refused with an 8-cell margin, so admission over quota is checked exactly only in that test, with `m_radio` stopped. The hold model also counts frames that the quota may refuse in its slot counts and largest admitted release time.
 - Unless a test sets `step_checks`, the scoreboard does not check the release of a held frame due within one step size after a forward step.
-- `make pnr` fails on abt_bufm. Its layout on `2bc8199` (40% core, `clk` fixed at the middle of the bottom edge, hold buffer limit 50%) met hold after CTS with 15,365 hold buffers and after global routing, with worst setup +553.4 ps at WC and no slew or load violation, but its detailed routing needs about 17 GB and was ended for lack of memory at 40% of its first pass, so it has no routed database, DRC count or extracted slack. The other ten designs meet the pass rule, each in its own `bash syn/run_pnr.sh` run with one to four cores, and plain `make pnr` (four cores, one design after another) has not been run whole on this version.
+- `make pnr` fails on abt_bufm. Its layout on `2bc8199` (40% core, `clk` fixed at the middle of the bottom edge, hold buffer limit 50%) met hold after CTS with 15,365 hold buffers and after global routing, with worst setup +553.4 ps at WC and no slew or load violation, but its detailed routing needs about 17.5 GB. It was ended for lack of memory in its first pass, and a second attempt from the same global route still had 1,964 violations in its second pass when it was stopped, so abt_bufm has no routed database, DRC count or extracted slack. The other ten designs meet the pass rule, each in its own `bash syn/run_pnr.sh` run with one to four cores, and plain `make pnr` (four cores, one design after another) has not been run whole on this version.
 - The layouts of abt_tbase, abt_parse, abt_seq and `abt_egate_tx` (on `f8cecf4`) and of abt_csr (on `c19b821`) were read by the earlier pass rule, without the checks for unclocked or unconstrained endpoints, missing port delays and nets without extracted parasitics. Their RTL and settings are unchanged, and those checks pass on their synthesized layout-size netlists, but the layouts have not been run again.
 - Detailed routing of abt_hold peaks at about 18 GB, so `make pnr` must run alone on a machine of 24 GB.
 - The minimum input delay of 56 ps is taken from the ideal clock, while a unit's flops are clocked 175 to 450 ps later at WC, so the hold repair pads nearly every input path: 10,303 buffers in abt_hold and 15,365 in abt_bufm. These chains cost setup slack on the same paths, and `abt_egate_gcl` has only +117.1 ps of setup slack at WC, on a path from `csr_qbv_ctl` through about 14 hold buffers into its run table.

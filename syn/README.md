@@ -93,7 +93,7 @@ Every unit is placed in a core filled to 40%. The 2048x39 macro is 167 um tall, 
 
 The minimum input delay of 56 ps is measured from the ideal clock edge at the port, while the clock reaches a unit's flops after the insertion delay of its tree (about 175 ps at WC in `abt_egate_select`, 320 to 450 ps in the larger units). Every flop that captures an input port through a few gates therefore needs a hold chain after CTS, and the flow's repair after CTS adds most of a unit's hold buffers there: 2,557 in `abt_egate_select`, 3,853 in `abt_egate_gcl` and 10,303 in abt_hold, for example. In the assembled chip the neighbour's flop is clocked by the same tree, so most of these chains would not be needed, but the unit runs are signed off against the constraints as they stand. Where the chains need more buffers than the repair's default limit of 20% of the instances, `hold_buffer_limit.tcl` wraps the flow's repair helper to pass a higher `-max_buffer_percent` (`HOLD_BUFFER_PERCENT`: 40% for `abt_egate_select` and abt_hold, 50% for bufm). `abt_egate_select` also clusters up to 70 sinks per leaf buffer, which takes one branch level out of its clock tree and about 400 buffers out of its repair. Note that the chains on input paths also cost setup slack. In `abt_egate_gcl` the worst setup path (+117 ps at WC) runs from `csr_qbv_ctl` through about 14 hold buffers into the run table.
 
-The flow repairs hold twice before detailed routing, after CTS and after global routing, on estimated parasitics. It aims 25 ps above zero (`HOLD_SLACK_MARGIN`), and 75 ps at the input pins of a macro. CTS gives the macros their own clock branch and balances it with delay buffers against the register clock latency as estimated. In an earlier layout of abt_stamp the estimate put that latency about 50 ps too high, so the macro clock arrived later than planned, and hold into the macro pins came out 40 to 62 ps worse after extraction than the repair saw. So `macro_hold_on.tcl` puts a hold uncertainty of `MACRO_HOLD_MARGIN` (50 ps) on every macro clock pin before each of the two repairs (`hold_buffer_limit.tcl` sources it), and `macro_hold_off.tcl` removes it before the stage writes its SDC. Note that the flow writes its reference SDC `updated_clks.sdc` before the hook runs, so that file keeps the uncertainty. For abt_csr the flow's slew and load repair aims 10% inside the limits (`SLEW_MARGIN` and `CAP_MARGIN`), because its first run under the slew check left 14 input pins up to 6.2 ps past the 320 ps slew limit after extraction.
+The flow repairs hold twice before detailed routing, after CTS and after global routing, on estimated parasitics. It aims 25 ps above zero (`HOLD_SLACK_MARGIN`), and 75 ps at the input pins of a macro. CTS gives the macros their own clock branch and balances it with delay buffers against the register clock latency as estimated. In an earlier layout of abt_stamp the estimate put that latency about 50 ps too high, so the macro clock arrived later than planned, and hold into the macro pins came out 40 to 62 ps worse after extraction than the repair saw. That layout had a square core at 12%, whose macro branch needed 9 delay buffers. In the present narrow core it needs 3, and hold into the link RAM pins lost only about 10 ps after extraction (+68 ps at BC). So `macro_hold_on.tcl` puts a hold uncertainty of `MACRO_HOLD_MARGIN` (50 ps) on every macro clock pin before each of the two repairs (`hold_buffer_limit.tcl` sources it), and `macro_hold_off.tcl` removes it before the stage writes its SDC. Note that the flow writes its reference SDC `updated_clks.sdc` before the hook runs, so that file keeps the uncertainty. For abt_csr the flow's slew and load repair aims 10% inside the limits (`SLEW_MARGIN` and `CAP_MARGIN`), because its first run under the slew check left 14 input pins up to 6.2 ps past the 320 ps slew limit after extraction.
 
 ### Pass rule
 
@@ -168,7 +168,7 @@ The versions are those of the runs. The RTL of every unit in the table is that o
 
 Memory was short while several units routed at once, so the routers of some runs were paused or ended and restarted. Their flow times include the pauses: stamp waited about 90 minutes and hold about 8. The detailed routing of seq and of the second select run was started again from the same run's global route. Detailed routing peaked at about 18 GB for abt_hold, 17 GB for abt_bufm, 12 GB for `abt_egate_gcl` and 9 GB for `abt_egate_queue`, so on a machine of 24 GB `make pnr` must run alone.
 
-abt_bufm misses. Its run on `2bc8199` met hold after CTS with 15,365 hold buffers (worst setup +690.7 ps at WC) and after global routing with 276 more (worst setup +553.4 ps), with no slew, load or fanout violation. Its detailed routing was ended for lack of memory at 40% of its first pass, so it has no routed database and no extracted figures. On its first attempt in this version, with the earlier 12% core, it stopped in CTS at the repair's buffer limit with -547 ps of hold slack left.
+abt_bufm misses. Its run on `2bc8199` met hold after CTS with 15,365 hold buffers (worst setup +690.7 ps at WC) and after global routing with 276 more (worst setup +553.4 ps), with no slew, load or fanout violation. Its detailed routing was ended for lack of memory at 40% of its first pass. A second detailed routing from the same global route, with four cores, peaked at about 17.5 GB and still had 1,964 violations in its second pass after 55 minutes. It was not run to the end, so abt_bufm has no routed database and no extracted figures. On its first attempt in this version, with the earlier 12% core, it stopped in CTS at the repair's buffer limit with -547 ps of hold slack left.
 
 ## Gate-level simulation
 
